@@ -1,0 +1,591 @@
+Floro-SF interface specification
+================================
+
+Floro-SF is a cell switch of ``PORTS = MOD_PORTS * MODULES`` ports and
+``CLASSES`` traffic classes. Cells enter on per-port AXI4-Stream slave
+interfaces, leave on per-port AXI4-Stream master interfaces, and are
+configured and observed through one APB4 slave. The whole block runs on
+``clk`` and is reset by the synchronous, active-high ``rst``.
+
+Parameters
+----------
+
+==================  ========  ===========  =========================================
+Parameter           Default   Range        Meaning
+==================  ========  ===========  =========================================
+``MOD_PORTS``       8         2 to 8       ports per input and per output module (n)
+``CENTERS``         8         n to 2n      center modules (m)
+``MODULES``         8         2 to 8       input modules and output modules (r)
+``CLASSES``         4         2 to 4       traffic classes (c)
+``GROUPS``          1024      16 to 1024   multicast groups
+``UPSTREAM_LAG``    2         0 to 4       see the availability contract
+==================  ========  ===========  =========================================
+
+``PORTS`` must not exceed 64. Global port ``g`` belongs to input module
+``g / MOD_PORTS`` and output module ``g / MOD_PORTS``.
+
+Ports
+-----
+
+All signals are sampled on the rising edge of ``clk``. Per-port buses are
+flattened with port 0 in the least significant position.
+
+=====================  =====  ==========================  ==========================================
+Signal                 Dir    Width                       Description
+=====================  =====  ==========================  ==========================================
+``clk``                in     1                           clock, 384 MHz target
+``rst``                in     1                           synchronous reset, active high
+``s_axis_tvalid``      in     PORTS                       cell input valid
+``s_axis_tready``      out    PORTS                       cell input ready
+``s_axis_tdata``       in     PORTS*512                   cell input data, port g at [512g+511:512g]
+``s_axis_tlast``       in     PORTS                       last beat of a cell
+``avail_uc``           out    PORTS*PORTS*CLASSES         unicast availability, bit (g*PORTS+d)*CLASSES+p
+``avail_mc``           out    PORTS*CLASSES               multicast availability, bit g*CLASSES+p
+``avail_pool``         out    PORTS*CLASSES               shared-pool availability, bit g*CLASSES+p
+``m_axis_tvalid``      out    PORTS                       cell output valid
+``m_axis_tready``      in     PORTS                       cell output ready
+``m_axis_tdata``       out    PORTS*512                   cell output data
+``m_axis_tlast``       out    PORTS                       last beat of a cell
+``pause``              in     PORTS*CLASSES               pause of output port d, class p, bit d*CLASSES+p
+``s_apb_psel``         in     1                           APB select
+``s_apb_penable``      in     1                           APB enable
+``s_apb_pwrite``       in     1                           APB write
+``s_apb_paddr``        in     16                          APB byte address
+``s_apb_pwdata``       in     32                          APB write data
+``s_apb_pstrb``        in     4                           APB write strobes
+``s_apb_pprot``        in     3                           APB protection, ignored
+``s_apb_prdata``       out    32                          APB read data
+``s_apb_pready``       out    1                           APB ready
+``s_apb_pslverr``      out    1                           APB error
+``irq``                out    1                           level interrupt, OR of ``INT_STATUS``
+=====================  =====  ==========================  ==========================================
+
+Cells
+-----
+
+A cell is 128 bytes and always crosses an AXI4-Stream interface as exactly two
+512-bit beats. ``tkeep`` and ``tstrb`` are absent because every byte is
+carried. Byte 0 of a beat is ``tdata[7:0]``. The first 8 bytes of a cell are
+the fabric header, a 64-bit little-endian word at ``tdata[63:0]`` of the first
+beat. Bytes 8 to 127 are payload and are delivered unchanged.
+
+=================  ======  ==================================================
+Field              Bits    Meaning
+=================  ======  ==================================================
+``DEST``           9:0     destination port (unicast) or group (multicast)
+``MC``             10      1 for multicast
+reserved           11      ignored, delivered as sent
+``CLASS``          13:12   traffic class, 0 is the highest priority
+reserved           15:14   ignored, delivered as sent
+``LEN``            22:16   payload length in bytes, 1 to 120
+reserved           23      ignored, delivered as sent
+``SRC``            29:24   source port, written by the fabric
+user               63:30   delivered as sent
+=================  ======  ==================================================
+
+On output, ``SRC`` holds the global number of the input port that took the
+cell. Every other header bit leaves as it entered. ``LEN`` is used only by the
+egress scheduler. The payload bytes beyond ``LEN`` are still carried.
+
+Framing
+-------
+
+Every input cell must be framed by ``s_axis_tlast``: the first beat has
+``tlast`` low and the second has it high. ``tvalid`` may drop between the two
+beats of a cell and between cells. A beat is accepted in a cycle where both
+``tvalid`` and ``tready`` are 1.
+
+A framing error is a first beat with ``tlast`` high, or a second beat with
+``tlast`` low. The ingress then discards every accepted beat up to and
+including the next beat with ``tlast`` high, counts one framing error on the
+port, and takes the beat after it as a first beat. A first beat with
+``tlast`` high is therefore discarded alone. A second beat with ``tlast`` low
+discards the cell it belongs to and every beat up to the next ``tlast``. This
+rule also resynchronizes a port whose upstream was in mid-cell when the block
+was reset.
+
+Header check
+------------
+
+The header is checked when the first beat is accepted. A cell that fails is
+dropped whole (both beats are accepted and discarded), counted once and not
+charged to any location. The checks are applied in this order, and the first
+that fails names the cause.
+
+=====  ===============================================================  ==============
+Code   Condition                                                        Counter
+=====  ===============================================================  ==============
+1      unicast ``DEST`` is ``PORTS`` or more                            ``HDR_ERR``
+1      ``CLASS`` is ``CLASSES`` or more                                 ``HDR_ERR``
+1      ``LEN`` is 0 or more than 120                                    ``HDR_ERR``
+1      multicast ``DEST`` is ``GROUPS`` or more, not valid, or has no   ``HDR_ERR``
+       members
+3      the location has no room (the upstream broke the availability    ``ROOM_DROP``
+       contract)
+=====  ===============================================================  ==============
+
+A framing error (code 2) takes precedence over a header error in the same
+cell. A cell discarded for framing is not header-checked again.
+
+Availability contract
+---------------------
+
+Each input port g exports one bit per location of its input-module bank:
+``avail_uc`` for each unicast location (destination d, class p), ``avail_mc``
+for each multicast location (class p), and ``avail_pool`` for each class's
+share of the shared pool. All are registered outputs. They are 0 during reset
+and in the first cycle after it.
+
+The bits in cycle s account for every cell whose first beat was accepted in
+cycle ``s - AVAIL_LAG`` or earlier, where ``AVAIL_LAG`` is 3. The block
+promises room as follows, with ``K = (UPSTREAM_LAG + AVAIL_LAG + 1) / 2``
+rounded down (3 at the default lag of 2). K is the largest number of cells a
+port can start between the cycle a bit accounts for and the last cycle that
+may use it.
+
+* ``avail_pool[g,p]`` is 1 when the pool of bank g has at least K free cells
+  and class p is at least K cells below its class cap.
+* A location bit is 1 when the location is empty, or when it holds at most
+  ``1 + LOC_CAP - K`` cells and ``avail_pool`` of its class is 1.
+
+The upstream scheduler may start a cell (have its first beat accepted) in
+cycle t under either rule below, where s is a cycle with
+``t - UPSTREAM_LAG <= s <= t``:
+
+a. the location bit and the class's ``avail_pool`` were both 1 in cycle s; or
+b. the location bit was 1 in cycle s, and no other cell for that location
+   started in cycles ``s - 2`` to ``t - 1``.
+
+Rule a lets a scheduler with ``UPSTREAM_LAG`` cycles of pipeline run every
+location at line rate while the pool has room. Rule b is the reserved cell,
+one unaccounted cell into an empty location, so a location is never blocked
+for good by other locations. A cell that starts against the contract is
+dropped when its header is checked if its location has no room at that
+moment, and counted as ``ROOM_DROP``. A cell that starts against the contract
+but still finds room is accepted.
+
+A location is charged when its header is accepted and released when the cell
+leaves the input module, so the bits never depend on downstream stages.
+``s_axis_tready`` is 1 in every cycle after the first cycle out of reset. The
+block never applies backpressure on ``tready``.
+
+Output and pause
+----------------
+
+Each output port sends a cell as two beats, the first with ``tlast`` low and
+the second with it high, under AXI4-Stream rules: once ``tvalid`` is
+asserted, the beat stays unchanged until accepted. Cells of one
+(source port, destination port, class) leave in the order they entered.
+Class 0 is served at strict priority over the others. Classes 1 to
+``CLASSES-1`` share the rest of the port by deficit weighted round robin on
+``LEN``, with a quantum per class (``QUANTUM`` registers):
+
+* each class p of 1 or more has a signed deficit, 0 after reset;
+* when class 0 has no eligible cell, the egress serves the eligible class
+  with a positive deficit that comes first in round-robin order after the
+  class it served last among classes 1 and up, and subtracts the cell's
+  ``LEN`` from that deficit;
+* when no eligible class has a positive deficit, the quantum is added to the
+  deficit of every eligible class;
+* a class whose queue is empty has its deficit set to 0.
+
+A class is eligible on a port when it has a cell queued for that port and is
+not paused. Over a long busy period each backlogged class of 1 or more gets a
+share of the bytes left by class 0 in proportion to its quantum.
+
+``pause[d,p]`` stops class p on port d only. Once it has been 1 for
+``PAUSE_LAG`` (4) consecutive cycles, at most ``PAUSE_SLACK`` (2) further
+cells of that class begin on that port, counting a cell whose first beat is
+already offered, until it returns to 0. A cell whose first beat was offered
+is always finished. Other classes of the port and every other port are not
+affected by a pause. Pause and flush together: flush wins.
+
+A poisoned cell (an uncorrectable error was found in its data) is never sent.
+The egress discards it when it would be served and counts it in
+``DROP_POISON``. Its credit returns as for a cell sent.
+
+Latency
+-------
+
+A unicast cell of class 0 at zero load, with ``m_axis_tready`` held at 1,
+leaves its output port at most 32 cycles after its first beat was accepted,
+counted from that accepting cycle to the cycle in which the output's first
+beat is first offered.
+
+Multicast
+---------
+
+A multicast cell names a group in ``DEST``. The group table holds ``GROUPS``
+entries of ``PORTS`` bits and a valid flag, which reset clears. A cell for an
+invalid group or a group with no members is a header error. Every member port
+receives exactly one copy, in the order of (source port, class). The table is
+written through the ``GROUP_*`` registers: software writes the index and the
+bitmap into shadow registers, then a commit writes the whole entry and sets it
+valid in one cycle. A cell whose header is accepted in the commit cycle or
+later uses the new entry. A cell accepted before it uses the old one. No cell
+sees a mix.
+
+Multicast availability works as unicast with one location per (source port,
+class). A paused member holds back multicast of its own class only.
+
+Fence and flush
+---------------
+
+Writing 1 to bit k of ``FENCE_REQ`` drains center module k. No new cell is
+sent to it, cells already in it are delivered, and ``FENCE_STATUS[k]`` rises
+when it holds no cell, no cell is on its way to it and no credit return from it
+is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
+the request bit returns the center module to service at once, also while it
+is still draining. Traffic goes on through the other center modules with no
+loss, duplication or reordering. A request while a drain is under way for
+another module is independent of it. At least one center module must stay in
+service.
+
+Writing 1 to bit d of ``FLUSH_REQ`` flushes port d: its egress discards every
+cell queued for it, one per slot, ignoring pause and ``m_axis_tready``, and
+counts each in ``DROP_FLUSH``. A cell whose first beat is already offered is
+held in the output register until accepted, while the discards behind it
+proceed. ``FLUSH_EMPTY[d]`` is 1 while nothing is queued for d. Cells keep
+arriving for a flushed port and are discarded in turn until the request is
+cleared.
+
+Errors
+------
+
+Every 64-bit word of a cell is protected by a (72,64) SECDED code from the
+ingress to the egress, and so are the control fields that travel with it. A
+single-bit error is corrected and counted in ``ECC_SINGLE`` of the cell's
+(source port, class). A double-bit error in the data marks the cell poisoned.
+It is counted once in ``ECC_DOUBLE`` and dropped by the egress, and no credit
+changes. A double-bit error in the control fields is fatal: it sets
+``FATAL_STATUS.CTL_DOUBLE`` and ``INT_RAW.FATAL``, and the cell's routing can
+no longer be trusted. ``FATAL_STATUS`` also latches an internal counter that
+would underflow or overflow and a push to a full tag FIFO.
+
+Reset
+-----
+
+A cycle with ``rst`` high resets all control state: every queue is empty,
+every credit is full, every register takes its reset value, every group is
+invalid and every counter is 0. Cell RAM contents are not cleared. During
+reset ``s_axis_tready``, every availability bit, ``m_axis_tvalid``,
+``s_apb_pready`` and ``irq`` are 0, so no port completes a transfer. Cells
+inside the block when reset is asserted are lost without being counted.
+
+In the first cycle after reset, ``s_axis_tready`` and the availability bits
+are still 0 and the first cell can start in the second cycle. An APB access
+whose setup phase is the first cycle after reset completes normally. A beat
+that the upstream offers in the first cycle is simply not accepted, and a
+partial cell left upstream by the reset is resynchronized by the framing
+rule.
+
+Registers
+---------
+
+The APB4 slave has 32-bit registers at word-aligned byte addresses. Every
+access completes in its first access cycle, with ``pready`` 1 and no wait
+states. A byte lane with ``pstrb`` 0 is not written. An access to an address
+not listed below completes with ``pslverr`` 1, reads 0 and writes nothing. A
+write to a read-only register is ignored without an error. ``pprot`` is
+ignored.
+
+==========  =====================  ======  ============  ==========================================
+Offset      Name                   Access  Reset         Description
+==========  =====================  ======  ============  ==========================================
+0x0000      ``ID``                 RO      0x464C5346    block identifier
+0x0004      ``VERSION``            RO      0x00010000    register map version
+0x0008      ``CONFIG``             RO      parameters    [7:0] n, [15:8] m, [23:16] r, [31:24] c
+0x000C      ``GROUP_COUNT``        RO      ``GROUPS``    multicast groups
+0x0010      ``CTRL``               RW      0             [0] ``AUTO_FENCE``
+0x0020      ``INT_RAW``            W1C     0             sticky event bits, table below
+0x0024      ``INT_ENABLE``         RW      0             interrupt enables
+0x0028      ``INT_STATUS``         RO      0             ``INT_RAW & INT_ENABLE``
+0x0030      ``ERR_LOG``            RW      0             first error, any write clears it
+0x0040      ``FATAL_STATUS``       W1C     0             sticky fatal causes
+0x0100      ``IM_LOC_CAP``         RW      16            pool cells a location of an IM bank may hold
+0x0110+4p   ``IM_CLASS_CAP[p]``    RW      64            pool cells class p may hold in an IM bank
+0x0120      ``CM_LOC_CAP``         RW      9             the same for a CM crosspoint bank
+0x0130+4p   ``CM_CLASS_CAP[p]``    RW      9
+0x0140      ``OM_LOC_CAP``         RW      6             the same for an OM crosspoint bank
+0x0150+4p   ``OM_CLASS_CAP[p]``    RW      6
+0x0180+4p   ``QUANTUM[p]``         RW      256           DWRR quantum in bytes, p of 1 or more
+0x0200      ``FENCE_REQ``          RW      0             one bit per center module
+0x0204      ``FENCE_STATUS``       RO      0             center module fenced
+0x0208      ``DRAINING``           RO      0             center module requested and not yet fenced
+0x0210      ``FLUSH_REQ_LO``       RW      0             flush request, ports 0 to 31
+0x0214      ``FLUSH_REQ_HI``       RW      0             flush request, ports 32 to 63
+0x0218      ``FLUSH_EMPTY_LO``     RO      all ones      nothing queued, ports 0 to 31
+0x021C      ``FLUSH_EMPTY_HI``     RO      all ones      nothing queued, ports 32 to 63
+0x0400      ``GROUP_INDEX``        RW      0             group number for the next commit
+0x0404      ``GROUP_MAP_LO``       RW      0             shadow bitmap, ports 0 to 31
+0x0408      ``GROUP_MAP_HI``       RW      0             shadow bitmap, ports 32 to 63
+0x040C      ``GROUP_CMD``          WO      0             write 1 to commit, 2 to invalidate
+0x1000      per-(port, class)      RW      0             cell counters, table below
+0x3000      per-port               RW      0             error counters, table below
+0x3400      latency histograms     RW      0             per class, table below
+==========  =====================  ======  ============  ==========================================
+
+The ``*_CLASS_CAP`` and ``QUANTUM`` registers exist for p below ``CLASSES``;
+the others in their range are unmapped. ``QUANTUM[0]`` reads 0 and ignores
+writes. A cap is used as ``min(value, pool share of the stage)`` and takes
+effect for admissions from the cycle after the write. Caps should be changed
+only while no traffic is offered, because a lowered cap can break room
+already promised upstream and drop cells as ``ROOM_DROP``. ``IM_LOC_CAP``
+below ``K - 1`` disables rule a of the availability contract.
+
+``INT_RAW`` bits, also used by ``INT_ENABLE`` and ``INT_STATUS``:
+
+===  ===============  ============================================
+Bit  Name             Set by
+===  ===============  ============================================
+0    ``HDR_ERR``      a header error on any port
+1    ``FRAME_ERR``    a framing error on any port
+2    ``ROOM_DROP``    a cell dropped for no room
+3    ``ECC_SINGLE``   a corrected single-bit error
+4    ``ECC_DOUBLE``   an uncorrectable error in cell data
+5    ``FATAL``        any bit of ``FATAL_STATUS``
+6    ``FENCE_DONE``   a center module reached ``FENCE_STATUS``
+7    ``FLUSH_DONE``   a flushed port became empty
+===  ===============  ============================================
+
+A write of 1 to an ``INT_RAW`` bit clears it. An event in the same cycle as
+the clear leaves the bit set. ``irq`` is registered and follows
+``INT_STATUS`` one cycle later.
+
+``ERR_LOG`` captures the first error while its ``VALID`` bit is 0:
+[31] ``VALID``, [19:16] cause code (1 header, 2 framing, 3 no room, 4 ECC
+single, 5 ECC double, 6 control double, 7 counter range, 8 tag FIFO
+overflow), [13:12] class, [5:0] port (the input port for codes 1 to 3, the
+source port otherwise). A write clears it. An error in the same cycle as the
+write is captured.
+
+``FATAL_STATUS`` bits: [0] ``CTL_DOUBLE``, [1] ``COUNT_RANGE``,
+[2] ``TAG_OVERFLOW``. A write of 1 clears a bit.
+
+Counters are 32 bits, stop at 0xFFFFFFFF and are cleared by any write. A read
+in the same cycle as an increment returns the value before it, and the
+increment is kept. A write in the same cycle as an increment clears the
+counter and the increment is lost.
+
+Per-(port, class) counters, at ``0x1000 + (g*4 + p)*0x20``:
+
+======  ===============  ====================================================
+Offset  Name             Counts
+======  ===============  ====================================================
+0x00    ``CELLS_IN``     cells of input port g, class p accepted by the header check
+0x04    ``CELLS_OUT``    cells of output port g, class p sent
+0x08    ``DROP_ROOM``    cells of input port g, class p dropped for no room
+0x0C    ``DROP_POISON``  poisoned cells for output port g, class p
+0x10    ``DROP_FLUSH``   cells for output port g, class p flushed
+0x14    ``ECC_SINGLE``   corrected errors in cells of source port g, class p
+0x18    ``ECC_DOUBLE``   uncorrectable errors in cells of source port g, class p
+======  ===============  ====================================================
+
+Per-port counters at ``0x3000 + g*8``: 0x0 ``HDR_ERR``, 0x4 ``FRAME_ERR``, of
+input port g.
+
+Latency histograms at ``0x3400 + p*0x40 + b*4``: bin b of class p counts cells
+sent whose latency (first beat in to first beat offered) is ``8b`` to
+``8b + 7`` cycles, and bin 15 counts 120 cycles or more.
+
+Outcomes of requests that meet
+------------------------------
+
+==========================================  =====================================================
+Requests in one cycle                       Outcome
+==========================================  =====================================================
+group commit and a header of that group     the cell uses the new entry
+counter read and increment                  the read returns the old value, the increment is kept
+counter write and increment                 the counter is 0 afterwards
+``INT_RAW`` clear and a new event           the bit stays set
+``ERR_LOG`` write and a new error           the new error is captured
+fence request while a drain is under way    each module's drain is independent
+request cleared while draining              the module returns to service at once
+flush and pause of one port                 flush wins and discards the paused cells
+pause and a cell already offered            the offered cell finishes
+flush and a cell already offered            the offered cell finishes, discards go on behind it
+cells of one (port, class) from several     arrive in one slot, so their order is free
+center modules in one slot
+==========================================  =====================================================
+
+Internal interfaces
+-------------------
+
+This section fixes the signals between units. Names of fields and widths are
+in ``rtl/include/flo_defs.vh``. Indexing is the same as at the top level: a
+module input or port within a module is ``a`` (0 to n-1), an input module is
+``b``, a center module is ``j`` and an output module is ``o``. Vectors of
+per-index signals are flattened with index 0 least significant.
+
+Slot phase
+~~~~~~~~~~
+
+A slot is two cycles. Every unit keeps its own phase register, reset to
+``PHASE_WRITE`` and toggled every cycle, so all units agree. A cell bank is
+written only in a write cycle and read only in a read cycle.
+
+Cell words and links
+~~~~~~~~~~~~~~~~~~~~
+
+A cell in the fabric is 16 codewords of 72 bits, 8 per beat, word w of beat
+k at bits ``[576k + 72w +: 72]`` of the 1,152-bit cell. A codeword holds the
+data word in [63:0] and the Hsiao check bits in [71:64], produced by
+``flo_secded_enc``. Word 0 of beat 0 is the header.
+
+The control fields travel as two more codewords (144 bits): word 0 holds the
+fields below and word 1 the member bitmap.
+
+================  ======  ==============================================
+Field             Bits    Meaning
+================  ======  ==============================================
+``CTL_DEST``      5:0     destination port (unicast)
+``CTL_MC``        6       multicast
+``CTL_CLASS``     9:8     class
+``CTL_SRC_IN``    14:12   source module input a
+``CTL_SRC_IM``    18:16   source input module b
+``CTL_POISON``    20      data has an uncorrectable error
+``CTL_LEN``       30:24   payload length
+``CTL_STAMP``     47:32   ingress timestamp, low 16 bits of a cycle count
+``CTL_MAP``       127:64  member bitmap: all ports from the IM, the OM's ports
+                          in [n-1:0] from the CM
+================  ======  ==============================================
+
+A link from IM b to CM j or from CM j to OM o carries:
+
+==============  =====  ==================================================
+Signal          Width  Meaning
+==============  =====  ==================================================
+``*_vld``       1      a beat is present
+``*_sop``       1      the beat is the first of a cell
+``*_data``      576    the beat's 8 codewords
+``*_ctl``       144    control codewords, meaningful with ``sop`` only
+==============  =====  ==================================================
+
+The two beats of a cell are sent in consecutive cycles. Link outputs are
+driven from registers in the sending unit and wired to the receiver without
+further logic, so every link of a stage has the same latency.
+
+Credit returns
+~~~~~~~~~~~~~~
+
+A return is issued in the cycle a cell is read out of a bank for sending. It
+is a valid bit, a destination index and a payload.
+
+=====================  ==============================  ====================================
+Return                 Payload fields                  Issued by
+=====================  ==============================  ====================================
+CM j to IM b           ``DEST`` [5:0], ``MC`` [6],     CM output o, one per slot, entry o
+                       ``CLASS`` [8:7], ``SRC_IN``
+                       [11:9]
+OM o to CM j           ``MC`` [0], ``CLASS`` [2:1]     OM port a, one per slot, entry a
+=====================  ==============================  ====================================
+
+``flo_credit`` delivers every return ``RET_LAT`` (2) cycles after it is
+issued. Its output to destination b holds one entry per (source, entry), so
+IM b sees ``CENTERS * MODULES`` entries, index ``j*MODULES + o``, and CM j
+sees ``MODULES * MOD_PORTS`` entries, index ``o*MOD_PORTS + a``.
+
+Ingress to IM buffer
+~~~~~~~~~~~~~~~~~~~~
+
+Per module input a:
+
+==================  ====================  ========================================================
+Signal              Direction             Meaning
+==================  ====================  ========================================================
+``adm_vld``         ingress to buffer     a header passed the check; one cycle, one cycle after
+                                          the header was accepted
+``adm_queue``       ingress to buffer     queue: ``d*CLASSES + p`` unicast, ``UC_QUEUES + p``
+                                          multicast
+``adm_ok``          buffer to ingress     one cycle after ``adm_vld``: 1 admitted and charged,
+                                          0 dropped for no room
+``cell_vld``        ingress to buffer     in a write cycle, an admitted cell is complete
+``cell_keep``       ingress to buffer     1 write it, 0 release its charge (framing error)
+``cell_data``       ingress to buffer     1,152-bit encoded cell
+``cell_ctl``        ingress to buffer     144-bit encoded control fields
+==================  ====================  ========================================================
+
+Every admitted cell gets exactly one ``cell_vld``, in order per input.
+
+IM buffer and dispatcher
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Per bank a:
+
+==================  ====================  ========================================================
+Signal              Direction             Meaning
+==================  ====================  ========================================================
+``enq_vld``         buffer to dispatcher  a cell was written to ``enq_queue`` and can be read
+                                          from the next read cycle on
+``enq_queue``       buffer to dispatcher  queue index
+``enq_omset``       buffer to dispatcher  multicast: OMs of the cell's members
+``gnt_vld``         dispatcher to buffer  in a write cycle: read the head of ``gnt_queue`` in
+                                          the next read cycle and send it to CM ``gnt_link``
+``gnt_queue``       dispatcher to buffer  queue index
+``gnt_link``        dispatcher to buffer  center module
+==================  ====================  ========================================================
+
+The dispatcher grants only a queue that has a cell not yet granted, at most
+one grant per bank and one per link in a slot. The buffer sends the first beat
+of the granted cell on link ``gnt_link`` a fixed number of cycles after the
+grant and releases the cell's admission charge when it reads it.
+
+OM and egress
+~~~~~~~~~~~~~
+
+Per port a of an OM:
+
+==================  ====================  ========================================================
+Signal              Direction             Meaning
+==================  ====================  ========================================================
+``head_vld``        OM to egress          per class, the port's arrival-order FIFO is not empty
+``head_len``        OM to egress          per class, ``LEN`` of the oldest cell
+``deq_vld``         egress to OM          in a write cycle, take the oldest cell of ``deq_class``
+``deq_class``       egress to OM          class
+``deq_drop``        egress to OM          free the cell without reading it (flush)
+``rd_vld``          OM to egress          the cell read for a ``deq_vld``, fixed latency
+``rd_data``         OM to egress          1,024 corrected data bits
+``rd_poison``       OM to egress          the cell is poisoned
+``rd_class``        OM to egress          class
+``rd_stamp``        OM to egress          ingress timestamp
+==================  ====================  ========================================================
+
+``head_vld`` and ``head_len`` reflect every ``deq_vld`` from the next cycle
+on. The OM sends the return for a dequeued cell to its CM in the read cycle.
+
+Events to registers and statistics
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Units report events as one-cycle pulses with the port and class they concern:
+header error, framing error, no-room drop and accepted cell from the ingress
+and buffer, single and double ECC errors from each stage that reads a cell
+(each with the cell's source port and class, the double error only where
+poison is set), sent, poisoned and flushed cells from the egress (with the
+latency from ``CTL_STAMP``), and fatal errors from any unit.
+
+Shared blocks
+~~~~~~~~~~~~~
+
+Units build on these modules, whose ports are fixed here.
+
+==================  ===============================  ================================================
+Module              Parameters                       Ports
+==================  ===============================  ================================================
+``flo_ram_sp``      ``WIDTH``, ``DEPTH``             ``clk``, ``en``, ``we``, ``addr``, ``wdata``,
+                                                     ``rdata``; read data one cycle after an
+                                                     ``en`` without ``we``, held until the next read
+``flo_ram_1r1w``    ``WIDTH``, ``DEPTH``             ``clk``, ``wr_en``, ``wr_addr``, ``wr_data``,
+                                                     ``rd_en``, ``rd_addr``, ``rd_data``; read data
+                                                     one cycle after ``rd_en``; a read of the
+                                                     address written in the same cycle is undefined,
+                                                     so callers bypass
+``flo_secded_enc``  none                             ``data`` [63:0] in, ``code`` [71:0] out
+``flo_secded_dec``  none                             ``code`` [71:0] in, ``data`` [63:0] corrected,
+                                                     ``single``, ``double`` out
+``flo_rr_pick``     ``WIDTH``                        ``req``, ``start`` (index searched first),
+                                                     ``gnt`` one-hot, ``gnt_idx``, ``any``;
+                                                     combinational
+``flo_fifo``        ``WIDTH``, ``DEPTH``             ``clk``, ``rst``, ``push``, ``push_data``,
+                                                     ``pop``, ``pop_data`` (head, valid while not
+                                                     empty), ``empty``, ``full``, ``count``
+==================  ===============================  ================================================
