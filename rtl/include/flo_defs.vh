@@ -1,6 +1,9 @@
 // Included inside a module body, after the parameters MOD_PORTS, CENTERS,
 // MODULES and CLASSES are declared. Every name here is a localparam.
 
+// each module uses only a subset of these names
+// verilator lint_off UNUSEDPARAM
+
 // fabric size
 localparam PORTS = MOD_PORTS * MODULES;
 localparam IN_W = (MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1;
@@ -110,3 +113,5 @@ localparam DEFICIT_W = 14;
 
 // timestamp
 localparam STAMP_W = 16;
+
+// verilator lint_on UNUSEDPARAM

@@ -1,0 +1,262 @@
+Floro-SF design manual
+======================
+
+Floro-SF is a C(n, m, r) three-stage Clos fabric with buffered modules in all
+three stages. It follows the competition-free memory-memory-memory (CFM3)
+switch of "Three-Stage Clos-Network Switch Architecture with Buffered Center
+Stage for Multi-Class Traffic" (Sections 3.1 and 3.2): every module keeps a
+separate location per (module input, destination port, class), availability
+flows one way from each module to the one upstream of it, and order is kept
+by exclusive occupancy of the center stage. Two rules are added to the
+paper's. Each output module serves each (port, class) in arrival order across
+center modules, and each location keeps one reserved cell beside a shared
+pool that is capped per class and per location.
+
+The default configuration is C(8,8,8) with four classes, so there are 64
+ports. The block runs on one clock at 384 MHz. A slot is two cycles, and every
+link, bank and port moves at most one 128-byte cell per slot as two beats, or
+192 Mcells/s. The worst 100GbE case, 121-byte packets split into two cells,
+needs 177 Mcells/s.
+
+Block diagram
+-------------
+
+::
+
+   s_axis[g] --> flo_ingress --> flo_im_buf ==link==> flo_cm ==link==> flo_om --> flo_egress --> m_axis[d]
+    (r of each)   header check   n banks      (m)    r x r banks (r)  m x n banks  DWRR, pause
+                  ECC encode     admission          per-output        tag FIFOs
+                  group lookup   avail export       schedulers
+                                     ^    |              |  ^              |
+                                     |    v              |  |              |
+                                 flo_im_disp  <--flo_credit--   <--flo_credit--
+                                 pin table,      CM to IM          OM to CM
+                                 CM credits,
+                                 wavefront
+
+   flo_regs (APB4), flo_stats, flo_fence
+
+Units
+-----
+
+=================  =========================  ============================================================
+Unit               Instances                  Job
+=================  =========================  ============================================================
+``flo_ingress``    r, one per input module    AXI4-Stream input, framing, header check, ECC encode,
+                                              timestamps, multicast group lookup
+``flo_im_buf``     r                          input-module banks, admission and caps, availability export,
+                                              free lists, linked lists, reads onto the CM links
+``flo_im_disp``    r                          pin table, CM credit counters, occupancy summaries, the
+                                              two-pass wavefront matching of banks to links
+``flo_cm``         m                          r x r crosspoint banks, per-output schedulers, OM credit
+                                              counters, returns to the IMs
+``flo_om``         r                          m x n crosspoint banks, arrival-order tag FIFOs, reads for
+                                              the egress, returns to the CMs
+``flo_egress``     r, one per output module   class 0 strict, DWRR among the rest, pause, flush,
+                                              AXI4-Stream output
+``flo_credit``     2                          fixed-latency return networks, CM to IM and OM to CM
+``flo_regs``       1                          APB4 registers, interrupts, group table shadow
+``flo_stats``      1                          per-(port, class) counters, latency histograms
+``flo_top``        1                          instances and wiring
+=================  =========================  ============================================================
+
+Shared blocks are the RAM wrappers (``flo_ram_sp``, ``flo_ram_1r1w``), the
+Hsiao SECDED encoder and decoder, a round-robin picker and a FIFO. Every RAM
+is one of the two wrappers, so a PDK macro can be mapped in one place.
+
+Slot timing
+-----------
+
+Every unit keeps its own slot phase register, reset to the write phase and
+toggled every cycle. A cell bank is a one-port RAM as wide as a whole cell and
+its control words, so it takes one cell write in the write cycle and one cell
+read in the read cycle of each slot. A stage assembles the two beats of an
+arriving cell before the write and sends a read cell on its output link as two
+beats in consecutive cycles. Link outputs are registers, so all links of a
+stage have the same latency, which the ordering argument below relies on.
+
+Storage and accounting
+----------------------
+
+Storage is split into locations. A location is the FIFO of cells for one
+(module input, destination port, class), plus one multicast location per
+(module input, class). Every location owns one reserved cell. The rest of a
+bank is a shared pool, divided into a share per class.
+
+=====  ====================================  ==========================  ========  ======  =====
+Stage  Bank                                  Locations                   Reserved  Pool    Cells
+=====  ====================================  ==========================  ========  ======  =====
+IM     one per module input a                N*c unicast, c multicast    260       256     516
+CM     one per crosspoint (source IM,        n*c unicast, c multicast    36        36      72
+       destination OM)
+OM     one per crosspoint (CM, port)         c unicast, c multicast      8         24      32
+=====  ====================================  ==========================  ========  ======  =====
+
+The pool of a bank is the class share times c, with shares of 64, 9 and 6
+cells in the IM, CM and OM. The shares do not shrink with n or r, because each
+covers one credit loop at line rate whatever the fabric size. At default size
+this is 4,128 cells per IM, 4,608 per CM and 2,048 per OM, or 86,272 cells and
+10.5 MiB of cell data in all, and about 12.3 MiB with check bits and control
+words.
+
+A location with k cells uses ``max(0, k - 1)`` pool cells. It may take one
+more cell when it is empty, or when it holds fewer than ``1 + LOC_CAP`` cells,
+the bank's pool is not full and its class uses less than ``CLASS_CAP`` of the
+pool. The caps are registers per stage, used as ``min(value, share)``. By
+default ``CLASS_CAP`` is the class share. ``LOC_CAP`` is 16 in the IM, which
+covers the availability loop of one location at line rate while leaving most
+of the class share to other locations, and the class share in the CM and OM.
+
+The crosspoint banking of the CM and OM means that only one link writes a bank
+and only one output reads it, so each bank sees at most one write and one
+read per slot and the schedulers of a module never meet on a bank. The IM
+cannot bank by output, because the center module is chosen at dispatch, so
+its read conflicts are settled by the dispatcher's matching.
+
+Availability flow
+-----------------
+
+Availability flows one way and the upstream side of every boundary keeps the
+exact count.
+
+* Upstream of the IM, each port exports a bit per location of its bank and a
+  bit per class share of its pool. The contract in the interface
+  specification lets a scheduler with ``UPSTREAM_LAG`` cycles of pipeline run
+  a location at line rate while the pool has room, and still lets an empty
+  location take one cell into its reserved cell when the pool is exhausted.
+  A location is charged when its header is accepted and released when the
+  cell is read for dispatch.
+* IM b keeps, for every location of its own source row in every CM j, the
+  count of cells sent and not yet returned, and the pool and per-class pool
+  use of each crosspoint bank (j, b, o). Only IM b writes those banks, so the
+  count is exact without any request or grant.
+* CM j keeps the same counts for its crosspoint banks (j, d) in every OM.
+* A return is issued when a cell is read out of a bank. ``flo_credit``
+  delivers it two cycles later. A CM carries one return per output per slot
+  to the source IM of the cell, naming the destination port, class,
+  unicast or multicast and the source module input. An OM carries one return
+  per port per slot to the cell's CM, naming the class and unicast or
+  multicast.
+
+For every location, the upstream count equals the cells in flight to it plus
+the cells stored in it, and its capacity minus that count is its credit. This
+is the first invariant of the design.
+
+Dispatch and ordering
+---------------------
+
+Each IM has ``N*c`` unicast queues and ``c`` multicast queues per module
+input, stored as linked lists in that input's bank. The pin table holds, for
+each queue, its pinned CM and the count of its cells that are in that CM or
+on their way to it. A queue with a count of 0 is free.
+
+Every slot the dispatcher matches the n banks to the m links. Allocator j may
+take queue q when q has a cell not yet granted, q is free or pinned to j, q is
+not held, CM j is in service, and the CM j location has credit. A bank gives
+at most one cell per slot and a link takes at most one. Taking q pins it to j
+and adds to its count, and each return for q from CM j subtracts one.
+
+The allocators run as a wavefront in two passes. The first pass considers
+class 0 only, and the second gives the banks and allocators left over to the
+other classes, highest first, so a bulk cell never takes a bank that a class-0
+cell could have used in the same slot. The first allocator of the wavefront
+rotates every slot. Within a class an allocator prefers queues already pinned
+to its CM. A free queue goes to the least-loaded CM first, where the load of
+CM j is this IM's count of cells in CM j or on their way to it. Remaining ties
+are broken by round-robin pointers that start apart in every allocator and
+every IM.
+
+Order holds because a queue has cells in at most one CM, the second invariant.
+All cells of a queue in the center stage sit in one CM location, which is a
+FIFO, and every CM-to-OM link has the same latency. A later cell can leave for
+another CM only after the last earlier one has left its CM and its return has
+arrived, so it reaches the OM strictly later. The OM then serves each
+(port, class) in arrival order across CMs through its tag FIFO. Cells of one
+(port, class) that reach the OM in the same slot come from different CMs, so
+from different IM queues, and need no order among themselves.
+
+Center module
+-------------
+
+A unicast cell from IM b is written into crosspoint bank (b, o) of its
+destination OM. The control words are checked and corrected on arrival and
+kept in control state, from which the CM routes, charges credits, sends
+returns and rebuilds the outgoing control words. Each output o runs its own
+scheduler over the r banks (., o): class 0 first, then by class, round-robin
+among eligible (source IM, port) locations. A location is eligible when it
+has a cell and its OM location has credit.
+
+Output module and egress
+------------------------
+
+A cell from CM j for port a is written into bank (j, a), and the write pushes
+a tag into the arrival-order FIFO of (a, class). The egress of port a picks a
+class among the non-empty, non-paused FIFO heads, class 0 at strict priority
+and DWRR by payload bytes among the others, pops the tag, reads the cell and
+sends it as two AXI4-Stream beats. The read frees the bank cell and sends a
+return to CM j. A paused (port, class) is never started, and a cell already
+started finishes.
+
+Multicast
+---------
+
+The group table holds 1,024 entries of N bits and is read in the ingress, once
+per multicast cell. Each ingress keeps one 1R1W copy of the table per two
+ports, so every port can look up one cell per slot. A commit writes one whole
+entry into every copy in one cycle, and a lookup of the entry being written in
+that cycle gets the new entry by bypass. Each group has a valid flag in flops,
+cleared by reset and set by a commit.
+
+A multicast cell is replicated on write in the CM, one copy per destination OM
+with that OM's slice of the member bitmap, and on write again in the OM, one
+copy per member port. The IM counts one copy per OM in the queue's count,
+which serves as the fan-out counter. Multicast of one class at each IM and at
+each CM output is served by a turn pointer, and the queue holding the turn
+keeps it until its cell goes, so multicast cannot starve. A paused member
+holds back multicast of its own class only.
+
+Errors
+------
+
+Every 64-bit word of a cell carries a (72,64) Hsiao code from the ingress to
+the egress, and the control words that travel beside the cell carry the same
+code. Each stage checks the data when it reads a cell. A single error is
+corrected and counted. A double error marks the cell poisoned and is counted
+where it is found. The poisoned cell keeps its place, credits and returns
+through the later stages, and the egress discards it without sending it, so
+credits never change for an error. A stage that reads a cell already marked
+poisoned does not count it again. A double error in arriving control words is
+fatal, because the cell can no longer be routed safely.
+
+Fence and flush
+---------------
+
+A CM is fenced through ``flo_fence``. Every IM stops sending to it, queues
+pinned to it wait until their counts reach 0 and are then free for the other
+CMs, and the CM is reported fenced only when every IM reports that the drain
+has passed its grant stage and that all its credit counts for that CM are
+zero. Those counts cover cells on the links, cells in the CM and returns in
+flight. A flush of port d makes its egress discard every cell queued for d at
+one per slot, ignoring pause and ``tready``. Returns are sent as for a normal
+departure, so the upstream stages drain without any change.
+
+Reset
+-----
+
+Reset clears all control state. RAM contents are not reset. Free lists hand
+out never-used addresses from a counter before recycled ones, so no RAM
+initialization pass is needed.
+
+Budgets
+-------
+
+=====================================  ==========  ==================================================
+Budget                                 Figure      Basis
+=====================================  ==========  ==================================================
+zero-load class-0 latency              32 cycles   ingress and IM write 4, allocation 5, read and
+                                                   correct 3, CM 7, OM and egress 7, slot alignment
+IM-CM-IM credit loop                   18 cycles   1 reserved and 9 class-share cells give 10 credits
+CM-OM-CM credit loop                   14 cycles   1 reserved and 6 class-share cells give 7 credits
+link rate                              192 Mc/s    one cell per two cycles at 384 MHz
+logic per cycle                        2.604 ns    about two 32-bit adds at the slow corner
+=====================================  ==========  ==================================================

@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+"""Run the unit and top-level test lists in the simulator, in parallel.
+
+Unit list lines:      name top filelist seed list [+plusarg ...]
+Top-level list lines: name MOD_PORTS CENTERS MODULES CLASSES seed cycles list [+plusarg ...]
+
+The simulator command comes from the environment (FLO_SIM, FLO_SIM_SEED,
+FLO_SIM_PARAM, FLO_SIM_RANDOM), which the make include sets. A test passes
+only when the simulator exits 0 and prints "PASS <name>". A test named in the
+known-issues file may fail without failing the run; it is still reported.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+TOP_FILELIST = "dv/tb/tb.f"
+TOP_MODULE = "flo_tb"
+MODEL_DIR = "dv/model"
+TIMEOUT_S = 1800
+
+
+def parse_list(path, select):
+    tests = []
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            if words[1].isdigit():
+                if len(words) < 8:
+                    sys.exit(f"{path}:{number}: too few fields")
+                name, n, m, r, c, seed, cycles, group = words[:8]
+                extra = words[8:]
+                test = {
+                    "name": name,
+                    "top": TOP_MODULE,
+                    "filelist": TOP_FILELIST,
+                    "seed": seed,
+                    "group": group,
+                    "params": {"MOD_PORTS": n, "CENTERS": m, "MODULES": r, "CLASSES": c},
+                    "plusargs": [f"+test={name.split('.')[0]}", f"+seed={seed}", f"+cycles={cycles}"] + extra,
+                    "model": True,
+                }
+            else:
+                if len(words) < 5:
+                    sys.exit(f"{path}:{number}: too few fields")
+                name, top, filelist, seed, group = words[:5]
+                test = {
+                    "name": name,
+                    "top": top,
+                    "filelist": filelist,
+                    "seed": seed,
+                    "group": group,
+                    "params": {},
+                    "plusargs": [f"+seed={seed}"] + words[5:],
+                    "model": False,
+                }
+            if group == select:
+                tests.append(test)
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                line = raw.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
+def command(test, build):
+    sim = shlex.split(os.environ["FLO_SIM"])
+    words = sim + ["-f", test["filelist"], "--top", test["top"]]
+    words += [os.environ["FLO_SIM_SEED"], test["seed"]]
+    for key, value in test["params"].items():
+        words += [os.environ["FLO_SIM_PARAM"] + f"{key}={value}"]
+    if test["model"]:
+        words += sorted(
+            os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c")
+        )
+    words += test["plusargs"]
+    return words
+
+
+def run(test, build):
+    folder = os.path.join(build, test["name"])
+    os.makedirs(folder, exist_ok=True)
+    log = os.path.join(folder, "sim.log")
+    words = command(test, build)
+    start = time.time()
+    try:
+        with open(log, "w") as out:
+            out.write(" ".join(shlex.quote(w) for w in words) + "\n")
+            out.flush()
+            proc = subprocess.run(words, stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
+        code = proc.returncode
+    except subprocess.TimeoutExpired:
+        code = "timeout"
+    seconds = time.time() - start
+    with open(log, errors="replace") as handle:
+        text = handle.read()
+    passed = code == 0 and re.search(rf"^PASS {re.escape(test['name'].split('.')[0])}\b", text, re.M)
+    results = re.findall(r"^RESULT .*$", text, re.M)
+    reason = ""
+    if not passed:
+        failures = re.findall(r"^(?:FAIL .*|.*Error.*|.*error.*)$", text, re.M)
+        reason = failures[0][:200] if failures else f"exit {code}, no PASS line"
+    return test["name"], bool(passed), reason, results, seconds, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="+")
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--select", default="ci")
+    parser.add_argument("--known")
+    args = parser.parse_args()
+
+    for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM"):
+        if key not in os.environ:
+            sys.exit(f"{key} is not set; run through make")
+
+    tests = []
+    for path in args.lists:
+        if not os.path.exists(path):
+            sys.exit(f"missing test list {path}")
+        tests += parse_list(path, args.select)
+    if not tests:
+        sys.exit("no tests selected")
+    known = read_known(args.known)
+
+    failed, known_failed, passed = [], [], []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run, t, args.build) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            name, ok, reason, results, seconds, log = future.result()
+            status = "pass" if ok else ("known" if name in known else "FAIL")
+            print(f"{status:5} {name} ({seconds:.0f} s)" + ("" if ok else f": {reason}"), flush=True)
+            for line in results:
+                print(f"      {line}")
+            if ok:
+                passed.append(name)
+                if name in known:
+                    print(f"      {name} is listed as a known issue but passed")
+            elif name in known:
+                known_failed.append(name)
+            else:
+                failed.append(name)
+                print(f"      log: {log}")
+
+    if known_failed:
+        print(f"known issues failing as listed: {' '.join(sorted(known_failed))}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    sys.exit(1 if failed else 0)
+
+
+if __name__ == "__main__":
+    main()
