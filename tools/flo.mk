@@ -1,0 +1,16 @@
+# Commands of the team's simulator (poppy), synthesis (gatesyn), router
+# (laypnr) and equivalence checker (eqcheck). The top Makefile includes this.
+
+# simulator, used by scripts/run_tests.py and scripts/mutants.py
+export FLO_SIM := poppy sim +incdir+$(INCDIR)
+export FLO_SIM_SEED := --seed
+export FLO_SIM_PARAM := -G
+export FLO_SIM_RANDOM := --two-state=random:
+
+.PHONY: elab-top
+elab-top:
+	mkdir -p $(BUILD)/elab
+	gatesyn lint --top flo_top --rules chip --no-latches -I $(INCDIR) -f $(TOP_LIST) \
+	    --lists $(BUILD)/elab/flo_top_
+	gatesyn lint --top flo_top --rules chip --no-latches -I $(INCDIR) -f $(TOP_LIST) \
+	    -G MOD_PORTS=4 -G CENTERS=4 -G MODULES=4 -G CLASSES=2
