@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/fence/flo_fence.v
