@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/common/flo_ram_sp.v
+rtl/common/flo_ram_1r1w.v
+rtl/common/flo_secded_matrix.v
+rtl/common/flo_secded_enc.v
+rtl/common/flo_secded_dec.v
+rtl/common/flo_rr_pick.v
+rtl/common/flo_fifo.v
