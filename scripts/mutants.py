@@ -202,7 +202,7 @@ def run_row(row, build, tests):
         return row, "time-out, not a kill"
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = proc.returncode == 0 and re.search(rf"^PASS {re.escape(test['name'].split('.')[0])}\b", text, re.M)
+    passed = proc.returncode == 0 and run_tests.passed_in(text, test["name"])
     return row, "survived" if passed else "killed"
 
 

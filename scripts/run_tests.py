@@ -93,6 +93,15 @@ def command(test, build):
     return words
 
 
+def passed_in(text, name):
+    if re.search(r"^FAIL\b", text, re.M):
+        return False
+    if re.search(rf"^PASS {re.escape(name.split('.')[0])}\b", text, re.M):
+        return True
+    counts = re.findall(r"\b(\d+) passed, (\d+) failed", text)
+    return bool(counts) and all(int(p) > 0 and int(f) == 0 for p, f in counts)
+
+
 def run(test, build):
     folder = os.path.join(build, test["name"])
     os.makedirs(folder, exist_ok=True)
@@ -110,7 +119,7 @@ def run(test, build):
     seconds = time.time() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and re.search(rf"^PASS {re.escape(test['name'].split('.')[0])}\b", text, re.M)
+    passed = code == 0 and passed_in(text, test["name"])
     results = re.findall(r"^RESULT .*$", text, re.M)
     reason = ""
     if not passed:
