@@ -10,8 +10,7 @@ module flo_fence #(
     input  wire [MODULES*CENTERS-1:0] cm_idle,
     output wire [        CENTERS-1:0] cm_enable,
     output wire [        CENTERS-1:0] fence_status,
-    output wire [        CENTERS-1:0] draining,
-    output wire [        CENTERS-1:0] fence_done
+    output wire [        CENTERS-1:0] draining
 );
 
   `include "flo_defs.vh"
@@ -31,7 +30,6 @@ module flo_fence #(
       reg  [        1:0] state_next;
       reg  [GUARD_W-1:0] guard_reg;
       reg  [GUARD_W-1:0] guard_next;
-      reg                done_reg;
       wire               all_idle;
       wire [MODULES-1:0] idle_slice;
 
@@ -73,18 +71,15 @@ module flo_fence #(
         if (rst) begin
           state_reg <= STATE_SERVICE;
           guard_reg <= {GUARD_W{1'b0}};
-          done_reg  <= 1'b0;
         end else begin
           state_reg <= state_next;
           guard_reg <= guard_next;
-          done_reg  <= (state_reg == STATE_DRAIN) && (state_next == STATE_FENCED);
         end
       end
 
       assign cm_enable[center]    = (state_reg == STATE_SERVICE) && !fence_req[center];
       assign fence_status[center] = (state_reg == STATE_FENCED);
       assign draining[center]     = (state_reg == STATE_DRAIN);
-      assign fence_done[center]   = done_reg;
     end
   endgenerate
 
