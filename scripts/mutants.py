@@ -202,7 +202,7 @@ def run_row(row, build, tests):
         return row, "time-out, not a kill"
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = proc.returncode == 0 and run_tests.passed_in(text, test["name"])
+    passed = proc.returncode == 0 and run_tests.passed_in(text, test["name"], test["top"])
     return row, "survived" if passed else "killed"
 
 

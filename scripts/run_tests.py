@@ -93,11 +93,12 @@ def command(test, build):
     return words
 
 
-def passed_in(text, name):
+def passed_in(text, name, top):
     if re.search(r"^FAIL\b", text, re.M):
         return False
-    if re.search(rf"^PASS {re.escape(name.split('.')[0])}\b", text, re.M):
-        return True
+    for word in (name.split(".")[0], top):
+        if re.search(rf"^PASS {re.escape(word)}\b", text, re.M):
+            return True
     counts = re.findall(r"\b(\d+) passed, (\d+) failed", text)
     return bool(counts) and all(int(p) > 0 and int(f) == 0 for p, f in counts)
 
@@ -119,7 +120,7 @@ def run(test, build):
     seconds = time.time() - start
     with open(log, errors="replace") as handle:
         text = handle.read()
-    passed = code == 0 and passed_in(text, test["name"])
+    passed = code == 0 and passed_in(text, test["name"], test["top"])
     results = re.findall(r"^RESULT .*$", text, re.M)
     reason = ""
     if not passed:
