@@ -25,9 +25,10 @@ def check(model, build):
     seconds = time.time() - start
     with open(os.path.join(build, name + ".log"), "w") as log:
         log.write(proc.stdout + proc.stderr)
-    states = re.search(r"(\d+) states", proc.stdout)
+    states = re.findall(r"(\d+) states, \d+ rules fired", proc.stdout)
     ok = proc.returncode == 0 and "No error found" in proc.stdout
-    detail = f"{states.group(1) if states else '?'} states, {seconds:.1f} s"
+    detail = f"{states[-1] if states else 'no state count'} states, {seconds:.1f} s"
+    ok = ok and bool(states)
     return name, ok, detail
 
 
