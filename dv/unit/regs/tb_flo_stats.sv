@@ -1,0 +1,295 @@
+module tb_flo_stats #(
+    parameter int MOD_PORTS = 8,
+    parameter int CENTERS = 8,
+    parameter int MODULES = 8,
+    parameter int CLASSES = 4,
+    parameter int CYCLES = 6000,
+    parameter string NAME = "tb_flo_stats"
+);
+
+  `include "flo_defs.vh"
+
+  localparam int KINDS = 7;
+  localparam int BINS = 16;
+  localparam int KIND_CELLS_OUT = 1;
+  localparam logic [31:0] MAX = 32'hFFFFFFFF;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+
+  logic [KINDS-1:0][PORTS-1:0] evt_vld;
+  logic [KINDS-1:0][PORTS*CLASS_W-1:0] evt_class;
+  logic [PORTS*STAMP_W-1:0] cell_out_latency;
+  logic [PORTS-1:0] hdr_err_vld;
+  logic [PORTS-1:0] frame_err_vld;
+  logic stats_rd_en;
+  logic stats_wr_en;
+  logic [11:0] stats_addr;
+  wire [31:0] stats_rd_data;
+
+  flo_stats #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) dut (
+      .clk              (clk),
+      .rst              (rst),
+      .cell_in_vld      (evt_vld[0]),
+      .cell_in_class    (evt_class[0]),
+      .cell_out_vld     (evt_vld[1]),
+      .cell_out_class   (evt_class[1]),
+      .cell_out_latency (cell_out_latency),
+      .drop_room_vld    (evt_vld[2]),
+      .drop_room_class  (evt_class[2]),
+      .drop_poison_vld  (evt_vld[3]),
+      .drop_poison_class(evt_class[3]),
+      .drop_flush_vld   (evt_vld[4]),
+      .drop_flush_class (evt_class[4]),
+      .ecc_single_vld   (evt_vld[5]),
+      .ecc_single_class (evt_class[5]),
+      .ecc_double_vld   (evt_vld[6]),
+      .ecc_double_class (evt_class[6]),
+      .hdr_err_vld      (hdr_err_vld),
+      .frame_err_vld    (frame_err_vld),
+      .stats_rd_en      (stats_rd_en),
+      .stats_wr_en      (stats_wr_en),
+      .stats_addr       (stats_addr),
+      .stats_rd_data    (stats_rd_data)
+  );
+
+  always #5 clk = ~clk;
+
+  // counter model, keyed by word address; events reach it one cycle late
+  logic [31:0] model[int];
+  int pending[int];
+  int arriving[int];
+
+  int errors = 0;
+  int reads = 0;
+  int clears = 0;
+  int saturated = 0;
+  int seed;
+  bit expect_valid = 0;
+  logic [31:0] expect_data;
+  logic [11:0] expect_addr;
+
+  function automatic int cell_word(int g, int p, int kind);
+    return 12'h400 + (g * 4 + p) * 8 + kind;
+  endfunction
+
+  function automatic int port_word(int g, int kind);
+    return 12'hC00 + g * 2 + kind;
+  endfunction
+
+  function automatic int hist_word(int p, int b);
+    return 12'hD00 + p * 16 + b;
+  endfunction
+
+  function automatic int latency_bin(int latency);
+    return (latency / 8 > 15) ? 15 : latency / 8;
+  endfunction
+
+  function automatic logic [31:0] read_model(int word);
+    return model.exists(word) ? model[word] : 32'd0;
+  endfunction
+
+  task automatic fail(string what);
+    errors++;
+    $error("%s at %0t", what, $time);
+  endtask
+
+  // events of the ending cycle, counted at the next edge
+  task automatic collect();
+    pending.delete();
+    for (int g = 0; g < PORTS; g++) begin
+      for (int kind = 0; kind < KINDS; kind++) begin
+        if (evt_vld[kind][g]) begin
+          automatic int p = evt_class[kind][g*CLASS_W+:CLASS_W];
+          pending[cell_word(g, p, kind)] += 1;
+          if (kind == KIND_CELLS_OUT) begin
+            pending[hist_word(p, latency_bin(cell_out_latency[g*STAMP_W+:STAMP_W]))] += 1;
+          end
+        end
+      end
+      if (hdr_err_vld[g]) pending[port_word(g, 0)] += 1;
+      if (frame_err_vld[g]) pending[port_word(g, 1)] += 1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst) begin
+      model.delete();
+      arriving.delete();
+      expect_valid <= 0;
+    end else begin
+      if (expect_valid) begin
+        if (stats_rd_data !== expect_data) begin
+          fail($sformatf(
+               "word 0x%03h read 0x%08h, model 0x%08h", expect_addr, stats_rd_data, expect_data));
+        end
+      end
+      expect_valid <= stats_rd_en;
+      if (stats_rd_en) begin
+        expect_data <= read_model(stats_addr);
+        expect_addr <= stats_addr;
+        reads++;
+      end
+      foreach (arriving[word]) begin
+        automatic longint sum = longint'(read_model(word)) + arriving[word];
+        model[word] = (sum > MAX) ? MAX : 32'(sum);
+      end
+      if (stats_wr_en) begin
+        model[stats_addr] = 0;
+        clears++;
+      end
+      collect();
+      arriving = pending;
+    end
+  end
+
+  function automatic logic [11:0] random_word();
+    case ($urandom_range(
+        0, 5
+    ))
+      0, 1, 2:
+      return 12'(cell_word(
+          $urandom_range(0, PORTS - 1), $urandom_range(0, CLASSES - 1), $urandom_range(0, KINDS - 1)
+      ));
+      3: return 12'(port_word($urandom_range(0, PORTS - 1), $urandom_range(0, 1)));
+      default: return 12'(hist_word($urandom_range(0, CLASSES - 1), $urandom_range(0, BINS - 1)));
+    endcase
+  endfunction
+
+  task automatic drive_events(int percent);
+    for (int kind = 0; kind < KINDS; kind++) begin
+      for (int g = 0; g < PORTS; g++) begin
+        evt_vld[kind][g] = $urandom_range(0, 99) < percent;
+        evt_class[kind][g*CLASS_W+:CLASS_W] = CLASS_W'($urandom_range(0, CLASSES - 1));
+      end
+    end
+    for (int g = 0; g < PORTS; g++) begin
+      cell_out_latency[g*STAMP_W+:STAMP_W] = ($urandom_range(0, 9) == 0) ? STAMP_W'($urandom) :
+          STAMP_W'($urandom_range(0, 130));
+      hdr_err_vld[g] = $urandom_range(0, 99) < percent / 4;
+      frame_err_vld[g] = $urandom_range(0, 99) < percent / 4;
+    end
+  endtask
+
+  task automatic quiet();
+    evt_vld = '0;
+    evt_class = '0;
+    hdr_err_vld = '0;
+    frame_err_vld = '0;
+    cell_out_latency = '0;
+    stats_rd_en = 0;
+    stats_wr_en = 0;
+    stats_addr = '0;
+  endtask
+
+  task automatic step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic read_all();
+    for (int g = 0; g < PORTS; g++) begin
+      for (int p = 0; p < CLASSES; p++) begin
+        for (int kind = 0; kind < KINDS; kind++) begin
+          stats_rd_en = 1;
+          stats_addr  = 12'(cell_word(g, p, kind));
+          step();
+        end
+      end
+      for (int kind = 0; kind < 2; kind++) begin
+        stats_rd_en = 1;
+        stats_addr  = 12'(port_word(g, kind));
+        step();
+      end
+    end
+    for (int p = 0; p < CLASSES; p++) begin
+      for (int b = 0; b < BINS; b++) begin
+        stats_rd_en = 1;
+        stats_addr  = 12'(hist_word(p, b));
+        step();
+      end
+    end
+    stats_rd_en = 0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    process::self().srandom(seed);
+    quiet();
+    repeat (3) step();
+    rst = 0;
+
+    // read in the first cycle after reset, then every counter at zero
+    stats_rd_en = 1;
+    stats_addr = 12'(cell_word(0, 0, 0));
+    step();
+    read_all();
+
+    // random events with reads and clears, one apb phase per cycle
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      drive_events((cycle % 1000 < 500) ? 30 : 90);
+      stats_rd_en = 0;
+      stats_wr_en = 0;
+      case ($urandom_range(
+          0, 9
+      ))
+        0, 1, 2, 3: begin
+          stats_rd_en = 1;
+          stats_addr  = random_word();
+        end
+        4: begin
+          stats_wr_en = 1;
+          stats_addr  = random_word();
+        end
+        default: ;
+      endcase
+      if (cycle == CYCLES / 2) begin
+        rst = 1;
+        step();
+        rst = 0;
+        stats_rd_en = 1;
+        stats_wr_en = 0;
+        stats_addr = random_word();
+      end
+      step();
+    end
+
+    // saturation, from a value placed just below the top
+    quiet();
+    step();
+    // the step checks would flag the placed values
+    $assertoff;
+    dut.g_port[0].g_kind[0].lane.count_reg[31:0] = MAX - 2;
+    dut.g_port[0].hdr_count_reg = MAX - 1;
+    step();
+    $asserton;
+    model[cell_word(0, 0, 0)] = MAX - 2;
+    model[port_word(0, 0)] = MAX - 1;
+    for (int cycle = 0; cycle < 6; cycle++) begin
+      evt_vld[0][0] = 1;
+      evt_class[0][CLASS_W-1:0] = '0;
+      hdr_err_vld[0] = 1;
+      stats_rd_en = 1;
+      stats_addr = (cycle % 2 == 0) ? 12'(cell_word(0, 0, 0)) : 12'(port_word(0, 0));
+      step();
+    end
+    quiet();
+    step();
+    step();
+    if (dut.g_port[0].g_kind[0].lane.count_reg[31:0] == MAX) saturated++;
+    read_all();
+    step();
+
+    $display("stats: %0d reads, %0d clears, %0d errors", reads, clears, errors);
+    if (saturated == 0) fail("counter did not saturate");
+    if (errors != 0) $fatal(1, "FAIL %s", NAME);
+    $display("PASS %s", NAME);
+    $finish;
+  end
+
+endmodule
