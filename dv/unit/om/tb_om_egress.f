@@ -1,0 +1,7 @@
++incdir+rtl/include
+-f rtl/common/files.f
+-f rtl/om/files.f
+-f rtl/egress/files.f
+dv/bind/flo_om_chk.sv
+dv/bind/flo_egress_chk.sv
+dv/unit/om/tb_om_egress.sv

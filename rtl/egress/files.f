@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/egress/flo_egress.v
