@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/credit/flo_credit.v
