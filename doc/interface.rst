@@ -124,8 +124,11 @@ Code   Condition                                                        Counter
        contract)
 =====  ===============================================================  ==============
 
-A framing error (code 2) takes precedence over a header error in the same
-cell. A cell discarded for framing is not header-checked again.
+A framing error (code 2) takes precedence over a header error and over a
+no-room drop in the same cell, so such a cell is counted once, as a framing
+error. ``CELLS_IN`` counts cells that passed the header check, were admitted
+and whose second beat was well framed. Each error event is reported two
+cycles after the beat that ends the cell.
 
 Availability contract
 ---------------------
@@ -186,7 +189,7 @@ Class 0 is served at strict priority over the others. Classes 1 to
   class it served last among classes 1 and up, and subtracts the cell's
   ``LEN`` from that deficit;
 * when no eligible class has a positive deficit, the quantum is added to the
-  deficit of every eligible class;
+  deficit of every eligible class, and a class is served in the same slot;
 * a class whose queue is empty has its deficit set to 0.
 
 A class is eligible on a port when it has a cell queued for that port and is
@@ -231,7 +234,8 @@ class). A paused member holds back multicast of its own class only.
 Fence and flush
 ---------------
 
-Writing 1 to bit k of ``FENCE_REQ`` drains center module k. No new cell is
+Writing 1 to bit k of ``FENCE_REQ`` drains center module k. Software must
+keep at least one center module in service. No new cell is
 sent to it, cells already in it are delivered, and ``FENCE_STATUS[k]`` rises
 when it holds no cell, no cell is on its way to it and no credit return from it
 is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
@@ -255,7 +259,8 @@ Errors
 Every 64-bit word of a cell is protected by a (72,64) SECDED code from the
 ingress to the egress, and so are the control fields that travel with it. A
 single-bit error is corrected and counted in ``ECC_SINGLE`` of the cell's
-(source port, class). A double-bit error in the data marks the cell poisoned.
+(source port, class), once per cell copy and stage whatever the number of
+words corrected. A double-bit error in the data marks the cell poisoned.
 It is counted once in ``ECC_DOUBLE`` and dropped by the egress, and no credit
 changes. A double-bit error in the control fields is fatal: it sets
 ``FATAL_STATUS.CTL_DOUBLE`` and ``INT_RAW.FATAL``, and the cell's routing can
@@ -362,7 +367,15 @@ write is captured.
 ``FATAL_STATUS`` bits: [0] ``CTL_DOUBLE``, [1] ``COUNT_RANGE``,
 [2] ``TAG_OVERFLOW``. A write of 1 clears a bit.
 
-Counters are 32 bits, stop at 0xFFFFFFFF and are cleared by any write. A read
+``FENCE_DONE`` is set on the rising edge of ``FENCE_STATUS`` of any center
+module, and ``FLUSH_DONE`` on the rising edge of ``FLUSH_REQ & FLUSH_EMPTY``
+of any port, which includes a flush requested on a port that is already
+empty. ``GROUP_CMD`` values other than 1 and 2 are ignored. A commit with an
+all-zero map leaves the group invalid.
+
+Counters are 32 bits, stop at 0xFFFFFFFF and are cleared by any write,
+whatever its data and strobes. A counter shows an event from the second cycle
+after it. A read
 in the same cycle as an increment returns the value before it, and the
 increment is kept. A write in the same cycle as an increment clears the
 counter and the increment is lost.
@@ -438,7 +451,7 @@ fields below and word 1 the member bitmap.
 ================  ======  ==============================================
 Field             Bits    Meaning
 ================  ======  ==============================================
-``CTL_DEST``      5:0     destination port (unicast)
+``CTL_DEST``      5:0     destination port (unicast), 0 for multicast
 ``CTL_MC``        6       multicast
 ``CTL_CLASS``     9:8     class
 ``CTL_SRC_IN``    14:12   source module input a
@@ -529,6 +542,19 @@ The dispatcher grants only a queue that has a cell not yet granted, at most
 one grant per bank and one per link in a slot. The buffer sends the first beat
 of the granted cell on link ``gnt_link`` a fixed number of cycles after the
 grant and releases the cell's admission charge when it reads it.
+
+Fence handshake
+~~~~~~~~~~~~~~~
+
+``flo_fence`` drops ``cm_enable[j]`` to every dispatcher when center module j
+is requested. Each dispatcher reports ``cm_idle[j]`` as one signal: no grant
+to j anywhere in its pipeline and every credit count it keeps for j at zero.
+The fence unit waits 16 cycles after the request, longer than the drop takes
+to pass every dispatcher's grant stage and the report to come back, and then
+declares j fenced when every dispatcher reports idle. A new request restarts
+the wait. A pin is released only by a return from the center module, never
+when the cell is sent, and a fenced center module keeps taking returns from
+the output modules.
 
 OM and egress
 ~~~~~~~~~~~~~
