@@ -6,3 +6,7 @@ rtl/common/flo_secded_enc.v
 rtl/common/flo_secded_dec.v
 rtl/common/flo_rr_pick.v
 rtl/common/flo_fifo.v
+rtl/common/fakeram7_64x256.v
+rtl/common/fakeram7_256x256.v
+rtl/common/fakeram7_2048x39.v
+rtl/common/fakeregfile_64x64.v
