@@ -1,15 +1,32 @@
 # 384 MHz, ASAP7 time unit is the picosecond
 set clock_period 2604
 set io_max [expr {0.30 * $clock_period}]
-set io_min 20
+
+# neighbouring units meet the ports with flops, so the least external delay is
+# a clock-to-output
+set io_min 50
+
+# clock tree insertion delay, about 120 ps at the fast corner and 210 ps at the
+# slow one. The ports take a value near the slow corner, where input hold is
+# tightest, and output hold at the fast corner keeps io_min in hand.
+set clock_latency 180
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_latency $clock_latency [get_clocks clk]
 
-set_input_delay -clock clk -max $io_max [all_inputs -no_clocks]
-set_input_delay -clock clk -min $io_min [all_inputs -no_clocks]
-set_output_delay -clock clk -max $io_max [all_outputs]
-set_output_delay -clock clk -min $io_min [all_outputs]
+# the ports face flops of neighbouring units on the same clock tree, so their
+# clock is a virtual one that arrives as late as the tree
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $clock_latency [get_clocks clk_io]
+
+# hold sees skew but no jitter
+set_clock_uncertainty -setup 50 [get_clocks {clk clk_io}]
+set_clock_uncertainty -hold 20 [get_clocks {clk clk_io}]
+
+set_input_delay -clock clk_io -max $io_max [all_inputs -no_clocks]
+set_input_delay -clock clk_io -min $io_min [all_inputs -no_clocks]
+set_output_delay -clock clk_io -max $io_max [all_outputs]
+set_output_delay -clock clk_io -min $io_min [all_outputs]
 
 # the reset is not buffered before placement, so only data pins are timed here
 set_false_path -from [get_ports rst]

@@ -1,0 +1,33 @@
+# one configuration for every unit, with FLO_TOP, FLO_NETLIST (the synthesized
+# netlist) and FLO_ROOT (the repository) set by make pnr
+
+include $(FLO_ROOT)/syn/asap7.mk
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(FLO_TOP)
+export DESIGN_NICKNAME = $(FLO_TOP)
+export SYNTH_NETLIST_FILES = $(FLO_NETLIST)
+export VERILOG_FILES = $(FLO_NETLIST)
+export SDC_FILE = $(FLO_ROOT)/syn/flo.sdc
+
+# two corners, macros with their own views
+export CORNER = WC
+export CORNERS = WC BC
+export ADDITIONAL_LEFS = $(FLO_MACRO_LEFS)
+export ADDITIONAL_LIBS = $(FLO_MACRO_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# wide datapath ports outnumber the pin slots at every second track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# hold repair aims past zero, because routing can take back some 20 ps
+export HOLD_SLACK_MARGIN ?= 20
