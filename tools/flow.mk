@@ -1,0 +1,111 @@
+# Synthesis (gatesyn), layout (laypnr under the OpenROAD flow scripts) and
+# equivalence (eqcheck). The top Makefile includes this after tools/flo.mk.
+
+include syn/asap7.mk
+
+SYN_TOP ?= flo_credit
+SYN_PARAMS ?=
+unit_lists = $(if $(wildcard rtl/$(1:flo_%=%)/files.f),rtl/common/files.f rtl/$(1:flo_%=%)/files.f,$(TOP_LIST))
+SYN_LISTS ?= $(call unit_lists,$(SYN_TOP))
+SPACE := $(subst ,, )
+COMMA := ,
+SYN_NAME = $(SYN_TOP)$(subst =,,$(subst $(SPACE),,$(foreach param,$(SYN_PARAMS),.$(param))))
+SYN_DIR = $(BUILD)/synth/$(SYN_NAME)
+SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth
+SYN_UNITS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress flo_credit flo_fence flo_stats flo_regs
+
+.PHONY: synth synth-units
+
+# fails unless the FLOW-040 result line is found and read, or when its slack is negative
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_DIR); rm -f $(SYN_DIR)/summary.txt
+	@echo "synth $(SYN_NAME): gatesyn, log in $(SYN_DIR)/synth.log"
+	@SYN_TOP="$(SYN_TOP)" SYN_PARAMS="$(SYN_PARAMS)" SYN_LISTS="$(SYN_LISTS)" \
+	    SYN_LIBS="$(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)" SYN_MACROS="$(FLO_MACROS)" \
+	    SYN_DONT_USE="$(FLO_DONT_USE)" SYN_SDC=syn/flo.sdc SYN_OUT=$(SYN_DIR) SYN_THREADS=$(JOBS) \
+	    gatesyn tools/synth.tcl > $(SYN_DIR)/synth.log 2>&1 \
+	    || { tail -n 20 $(SYN_DIR)/synth.log; echo "synth $(SYN_NAME): gatesyn failed"; exit 1; }
+	@log=$(SYN_DIR)/synth.log; \
+	result=$$(sed -nE 's/.*\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+); the clock of ([0-9]+) ps is (met with|missed by) ([0-9]+) ps.*/\1 \2 \3 \4 \5 \6/p' $$log | tail -n 1); \
+	if [ -z "$$result" ]; then echo "synth $(SYN_NAME): no FLOW-040 result line in $$log"; exit 1; fi; \
+	set -- $$result; cells=$$1; registers=$$2; area=$$3; period=$$4; \
+	if [ "$$5" = "met" ]; then slack=$$7; else slack=-$$7; fi; \
+	macros=$$(awk -v names="$(FLO_MACROS)" 'BEGIN { split(names, list, " "); for (i in list) macro[list[i]] = 1 } \
+	    NF == 3 && ($$3 in macro) { total += $$1 } END { print total + 0 }' $$log); \
+	path=$$(sed -nE 's/.*\[FLOW-046\] the latest path runs from ([^ ]+) to ([^ ,;]+).*/\1 -> \2/p' $$log | tail -n 1); \
+	printf '%s slack %s ps, %s cells, %s registers, %s macros, area %s um2, period %s ps, worst path %s\n' \
+	    "$(SYN_NAME)" "$$slack" "$$cells" "$$registers" "$$macros" "$$area" "$$period" "$$path" \
+	    | tee $(SYN_DIR)/summary.txt; \
+	test "$$slack" -ge 0 || { echo "synth $(SYN_NAME): setup slack is negative"; exit 1; }
+
+# every unit whose rtl exists, at default size; the summary table goes to synth/summary.txt
+synth-units:
+	@rm -f $(BUILD)/synth/summary.txt; mkdir -p $(BUILD)/synth; status=0; \
+	for top in $(SYN_UNITS); do \
+	    unit=$${top#flo_}; \
+	    if [ ! -f rtl/$$unit/files.f ]; then echo "$$top: no rtl yet" | tee -a $(BUILD)/synth/summary.txt; continue; fi; \
+	    $(SYN_MAKE) SYN_TOP=$$top SYN_PARAMS= || status=1; \
+	    cat $(BUILD)/synth/$$top/summary.txt >> $(BUILD)/synth/summary.txt 2>/dev/null \
+	        || { echo "$$top: no result" >> $(BUILD)/synth/summary.txt; status=1; }; \
+	done; \
+	if [ -f rtl/im_disp/files.f ]; then \
+	    $(SYN_MAKE) SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16 || status=1; \
+	    cat $(BUILD)/synth/flo_im_disp.CENTERS16/summary.txt >> $(BUILD)/synth/summary.txt 2>/dev/null \
+	        || { echo "flo_im_disp.CENTERS16: no result" >> $(BUILD)/synth/summary.txt; status=1; }; \
+	fi; \
+	cat $(BUILD)/synth/summary.txt; exit $$status
+
+# layout: gatesyn's netlist through the OpenROAD flow scripts with laypnr
+PNR_TOP ?= flo_egress
+PNR_PARAMS ?= MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2
+PNR_NAME = $(PNR_TOP)$(subst =,,$(subst $(SPACE),,$(foreach param,$(PNR_PARAMS),.$(param))))
+PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_NAME)
+PNR_NETLIST = $(abspath $(BUILD))/synth/$(PNR_NAME)/$(PNR_TOP).v
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(abspath syn/config.mk) FLO_ROOT=$(CURDIR) FLO_TOP=$(PNR_TOP) \
+    FLO_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS) \
+    OPENROAD_EXE=$$(command -v laypnr)
+
+.PHONY: pnr
+pnr:
+	@$(SYN_MAKE) SYN_TOP=$(PNR_TOP) SYN_PARAMS="$(PNR_PARAMS)"
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr $(PNR_NAME): laypnr, log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $(PNR_NAME): flow failed"; exit 1; }
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/check_layout.tcl) RUN_LOG_NAME_STEM=check > $(PNR_DIR)/check.log 2>&1; \
+	    sed -n '/^layout /,$$p' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt; \
+	    grep -q '^layout check: PASS' $(PNR_DIR)/check.log
+
+# equivalence of the routed netlist (EQ_NETLIST=synth: the synthesized one) to the rtl
+EQ_NETLIST ?= routed
+EQ_DIR = $(abspath $(BUILD))/eq/$(PNR_NAME).$(EQ_NETLIST)
+EQ_LIBS = $(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)
+EQ_SOURCE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_NETLIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v)
+
+.PHONY: eqcheck
+eqcheck:
+	@test -f $(EQ_SOURCE) || { echo "eqcheck: no netlist $(EQ_SOURCE), run make pnr first"; exit 1; }
+	@rm -rf $(EQ_DIR); mkdir -p $(EQ_DIR)/in
+	@gatesyn ref --top $(PNR_TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(FLO_MACROS)) \
+	    -I $(INCDIR) $(addprefix -G ,$(PNR_PARAMS)) $(addprefix -f ,$(call unit_lists,$(PNR_TOP))) \
+	    -o $(EQ_DIR)/in/ref.v --findings $(EQ_DIR)/in/findings.txt > $(EQ_DIR)/ref.log 2>&1 \
+	    || { tail -n 20 $(EQ_DIR)/ref.log; echo "eqcheck: reference failed"; exit 1; }
+	@cp $(EQ_SOURCE) $(EQ_DIR)/in/net.v
+	@cp -r $(dir $(PNR_NETLIST))stages $(EQ_DIR)/in/st
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "liberty_files: [$(subst $(SPACE),$(COMMA) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   echo "hints: ['in/st']"; \
+	   echo "budget_wall_s: 1800"; \
+	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
+	@echo "eqcheck $(PNR_NAME) $(EQ_NETLIST): log in $(EQ_DIR)/eq.log"
+	@cd $(EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	    grep -o 'Verdict: .*' eq.log | cut -c1-200; exit $$status
