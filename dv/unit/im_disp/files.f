@@ -1,0 +1,4 @@
+-f rtl/common/files.f
+-f rtl/im_disp/files.f
+dv/bind/flo_im_disp_chk.sv
+dv/unit/im_disp/tb_flo_im_disp.sv

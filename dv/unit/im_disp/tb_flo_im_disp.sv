@@ -1,0 +1,773 @@
+module tb_flo_im_disp;
+
+  parameter MOD_PORTS = 4;
+  parameter CENTERS = 4;
+  parameter MODULES = 2;
+  parameter CLASSES = 4;
+  parameter MODULE_ID = 1;
+  parameter HOLD_SLOTS = 8;
+  parameter URGENT_SLOTS = 16;
+
+  `include "flo_defs.vh"
+
+  localparam ENTRIES = CENTERS * MODULES;
+  localparam LINK_LAT = 3;
+  localparam QUEUE_LIMIT = 12;
+  localparam ZERO_LOAD = 5;
+  localparam CREDIT_USE = 6;
+
+  reg clk = 1'b0;
+  reg rst = 1'b1;
+  always #1 clk = ~clk;
+
+  reg [MOD_PORTS-1:0] enq_vld;
+  reg [MOD_PORTS*QUEUE_W-1:0] enq_queue;
+  reg [MOD_PORTS*MODULES-1:0] enq_omset;
+  wire [MOD_PORTS-1:0] gnt_vld;
+  wire [MOD_PORTS*QUEUE_W-1:0] gnt_queue;
+  wire [MOD_PORTS*CM_W-1:0] gnt_link;
+  reg [ENTRIES-1:0] ret_vld;
+  reg [ENTRIES*RET_CI_W-1:0] ret_payload;
+  reg [CAP_W-1:0] cm_loc_cap;
+  reg [CLASSES*CAP_W-1:0] cm_class_cap;
+  reg [CENTERS-1:0] cm_enable;
+  wire [CENTERS-1:0] cm_idle;
+  wire fatal;
+
+  flo_im_disp #(
+      .MOD_PORTS   (MOD_PORTS),
+      .CENTERS     (CENTERS),
+      .MODULES     (MODULES),
+      .CLASSES     (CLASSES),
+      .MODULE_ID   (MODULE_ID),
+      .HOLD_SLOTS  (HOLD_SLOTS),
+      .URGENT_SLOTS(URGENT_SLOTS)
+  ) dut (
+      .clk         (clk),
+      .rst         (rst),
+      .enq_vld     (enq_vld),
+      .enq_queue   (enq_queue),
+      .enq_omset   (enq_omset),
+      .gnt_vld     (gnt_vld),
+      .gnt_queue   (gnt_queue),
+      .gnt_link    (gnt_link),
+      .ret_vld     (ret_vld),
+      .ret_payload (ret_payload),
+      .cm_loc_cap  (cm_loc_cap),
+      .cm_class_cap(cm_class_cap),
+      .cm_enable   (cm_enable),
+      .cm_idle     (cm_idle),
+      .fatal       (fatal)
+  );
+
+  // cells and the model of the input-module queues
+  typedef struct {
+    int id;
+    int bank;
+    int queue;
+    int seq;
+    bit [MODULES-1:0] omset;
+    int enq_cycle;
+    int grant_cycle;
+    int link;
+  } cell_t;
+
+  typedef struct {
+    int id;
+    int due;
+    int bank;
+    int queue;
+    int om;
+  } copy_t;
+
+  cell_t cells[int];
+  int im_queue[MOD_PORTS][QUEUES][$];
+  int next_seq[MOD_PORTS][QUEUES];
+  int next_id;
+  int cycle;
+  bit phase_read;
+
+  // center-module model: one fifo per location, copies per output module
+  copy_t cm_loc[CENTERS][MODULES][MOD_PORTS*(MOD_PORTS+1)*CLASSES][$];
+  int last_slot[CENTERS][MODULES];
+  int ret_due[ENTRIES][$];
+  int ret_word[ENTRIES][$];
+
+  // reference accounting
+  int occ[CENTERS][MODULES][(MOD_PORTS+1)*CLASSES];
+  int inflight[MOD_PORTS][QUEUES];
+  int pinned[MOD_PORTS][QUEUES];
+  int cm_load[CENTERS];
+  int delivered_seq[MOD_PORTS][QUEUES][MODULES];
+  int delivered;
+  int granted;
+  int errors;
+  int enable_hist[$];
+
+  // traffic knobs
+  int enq_percent;
+  int svc_percent[CENTERS];
+  int class_mask;
+  int mc_percent;
+  int bank_mask;
+  int dest_limit;
+  int toggle_percent;
+  bit fence_test;
+  int fence_cm;
+  bit fence_seen;
+  bit [CENTERS-1:0] enable_req;
+  int last_ret;
+
+  // per-test observations
+  int last_link[MOD_PORTS][QUEUES];
+  int grant_count[MOD_PORTS][QUEUES];
+  int max_wait[MOD_PORTS][QUEUES];
+  int wait_start[MOD_PORTS][QUEUES];
+  int lat_min;
+  int lat_max;
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic int loc_index(int port, bit mc, int cls);
+    return mc ? MOD_PORTS * CLASSES + cls : port * CLASSES + cls;
+  endfunction
+
+  function automatic int cap_of(int value);
+    return value > CM_CLASS_SHARE ? CM_CLASS_SHARE : value;
+  endfunction
+
+  // room for one more cell by the crosspoint rules
+  function automatic bit has_room(int j, int o, int loc, int cls);
+    int pool;
+    int cls_use;
+    pool = 0;
+    cls_use = 0;
+    for (int l = 0; l < (MOD_PORTS + 1) * CLASSES; l++) begin
+      if (occ[j][o][l] > 1) begin
+        pool += occ[j][o][l] - 1;
+        if (l % CLASSES == cls) cls_use += occ[j][o][l] - 1;
+      end
+    end
+    if (occ[j][o][loc] == 0) return 1;
+    return occ[j][o][loc] <= cap_of(
+        cm_loc_cap
+    ) && pool < CM_POOL && cls_use < cap_of(
+        cm_class_cap[cls*CAP_W+:CAP_W]
+    );
+  endfunction
+
+  function automatic bit is_mc(int queue);
+    return queue >= UC_QUEUES;
+  endfunction
+
+  // queue helpers
+  task automatic push_cell(int bank, int queue, bit [MODULES-1:0] omset);
+    cell_t c;
+    c.id = next_id++;
+    c.bank = bank;
+    c.queue = queue;
+    c.seq = next_seq[bank][queue]++;
+    c.omset = is_mc(queue) ? omset : (1 << ((queue / CLASSES) / MOD_PORTS));
+    c.enq_cycle = cycle;
+    c.grant_cycle = -1;
+    c.link = -1;
+    cells[c.id] = c;
+    im_queue[bank][queue].push_back(c.id);
+    if (im_queue[bank][queue].size() == 1) wait_start[bank][queue] = cycle;
+  endtask
+
+  // pending arrivals, one per bank per read cycle
+  int pend_queue[MOD_PORTS][$];
+  int pend_omset[MOD_PORTS][$];
+
+  task automatic offer(int bank, int queue, bit [MODULES-1:0] omset = 0);
+    pend_queue[bank].push_back(queue);
+    pend_omset[bank].push_back(omset);
+  endtask
+
+  // environment, one call per cycle
+  always @(posedge clk) begin
+    if (rst) begin
+      cycle <= 0;
+      phase_read <= 1'b0;
+      enq_vld <= '0;
+      ret_vld <= '0;
+    end else begin
+      step();
+    end
+  end
+
+  task automatic step();
+    bit [MOD_PORTS-1:0] ev;
+    bit [MOD_PORTS*QUEUE_W-1:0] eq;
+    bit [MOD_PORTS*MODULES-1:0] eo;
+    bit [ENTRIES-1:0] rv;
+    bit [ENTRIES*RET_CI_W-1:0] rp;
+    bit [CENTERS-1:0] links_used;
+
+    // grants seen in the cycle that just ended
+    links_used = '0;
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      if (gnt_vld[a]) begin
+        int q;
+        int j;
+        int id;
+        int ago;
+        q = gnt_queue[a*QUEUE_W+:QUEUE_W];
+        j = gnt_link[a*CM_W+:CM_W];
+        if (phase_read) fail("grant outside a write cycle");
+        if (links_used[j]) fail($sformatf("second grant on link %0d", j));
+        links_used[j] = 1'b1;
+        // stage a sampled the enables four cycles snapshot the grant
+        ago = enable_hist.size() - 4;
+        if (ago >= 0 && !enable_hist[ago][j]) fail($sformatf("grant to disabled CM %0d", j));
+        if (fence_seen && j == fence_cm) fail("grant to a fenced CM");
+        if (q >= QUEUES || im_queue[a][q].size() == 0) begin
+          fail($sformatf("grant of empty queue %0d bank %0d", q, a));
+        end else begin
+          id = im_queue[a][q].pop_front();
+          if (im_queue[a][q].size() != 0) wait_start[a][q] = cycle;
+          cells[id].grant_cycle = cycle - 1;
+          cells[id].link = j;
+          if (cycle - 1 - cells[id].enq_cycle < lat_min) lat_min = cycle - 1 - cells[id].enq_cycle;
+          if (cycle - 1 - cells[id].enq_cycle > lat_max) lat_max = cycle - 1 - cells[id].enq_cycle;
+          if (inflight[a][q] > 0 && pinned[a][q] != j) begin
+            fail($sformatf("queue %0d bank %0d on CM %0d and %0d", q, a, pinned[a][q], j));
+          end
+          pinned[a][q] = j;
+          last_link[a][q] = j;
+          grant_count[a][q]++;
+          granted++;
+          for (int o = 0; o < MODULES; o++) begin
+            if (cells[id].omset[o]) begin
+              int loc;
+              copy_t cp;
+              loc = loc_index((q / CLASSES) % MOD_PORTS, is_mc(q), q % CLASSES);
+              if (!has_room(j, o, loc, q % CLASSES)) begin
+                fail($sformatf("grant without credit CM %0d OM %0d loc %0d", j, o, loc));
+              end
+              occ[j][o][loc]++;
+              inflight[a][q]++;
+              cm_load[j]++;
+              cp.id = id;
+              cp.due = cycle + LINK_LAT;
+              cp.bank = a;
+              cp.queue = q;
+              cp.om = o;
+              cm_loc[j][o][a*(MOD_PORTS+1)*CLASSES+loc].push_back(cp);
+            end
+          end
+        end
+      end
+    end
+    if (fatal) fail("fatal event");
+
+    // fence: idle only with nothing of this module at the CM
+    for (int j = 0; j < CENTERS; j++) begin
+      if (cm_idle[j]) begin
+        if (cm_enable[j]) fail($sformatf("CM %0d idle while enabled", j));
+        if (cm_load[j] != 0) fail($sformatf("CM %0d idle with %0d cells charged", j, cm_load[j]));
+        if (fence_test && j == fence_cm) fence_seen = 1'b1;
+      end
+    end
+
+    // returns delivered in the cycle that just ended
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ret_vld[e]) begin
+        int w;
+        int j;
+        int o;
+        int a;
+        int q;
+        int cls;
+        bit mc;
+        int port;
+        w = ret_word[e].pop_front();
+        void'(ret_due[e].pop_front());
+        j = e / MODULES;
+        o = e % MODULES;
+        port = w[RET_CI_DEST_LSB+:6];
+        mc = w[RET_CI_MC_BIT];
+        cls = w[RET_CI_CLASS_LSB+:2];
+        a = w[RET_CI_SRC_IN_LSB+:3];
+        q = mc ? UC_QUEUES + cls : port * CLASSES + cls;
+        occ[j][o][loc_index(port%MOD_PORTS, mc, cls)]--;
+        inflight[a][q]--;
+        cm_load[j]--;
+      end
+    end
+
+    // center-module outputs, one cell per output and slot, after a random delay
+    rv = '0;
+    rp = '0;
+    for (int j = 0; j < CENTERS; j++) begin
+      for (int o = 0; o < MODULES; o++) begin
+        int slot;
+        slot = cycle / 2;
+        if (last_slot[j][o] != slot && $urandom_range(99) < svc_percent[j]) begin
+          int start;
+          int n;
+          n = MOD_PORTS * (MOD_PORTS + 1) * CLASSES;
+          start = $urandom_range(n - 1);
+          for (int t = 0; t < n; t++) begin
+            int l;
+            l = (start + t) % n;
+            if (cm_loc[j][o][l].size() != 0 && cm_loc[j][o][l][0].due <= cycle
+                && last_slot[j][o] != slot) begin
+              copy_t cp;
+              int w;
+              cp = cm_loc[j][o][l].pop_front();
+              last_slot[j][o] = slot;
+              // multicast cells skip the output modules outside their set
+              if (is_mc(
+                      cp.queue
+                  ) ? cells[cp.id].seq < delivered_seq[cp.bank][cp.queue][o] :
+                      cells[cp.id].seq != delivered_seq[cp.bank][cp.queue][o]) begin
+                fail($sformatf(
+                     "order: bank %0d queue %0d om %0d got %0d expected %0d",
+                     cp.bank,
+                     cp.queue,
+                     o,
+                     cells[cp.id].seq,
+                     delivered_seq[cp.bank][cp.queue][o]
+                     ));
+              end
+              delivered_seq[cp.bank][cp.queue][o] = cells[cp.id].seq + 1;
+              delivered++;
+              w = 0;
+              w[RET_CI_DEST_LSB+:6] = is_mc(cp.queue) ? 0 : cp.queue / CLASSES;
+              w[RET_CI_MC_BIT] = is_mc(cp.queue);
+              w[RET_CI_CLASS_LSB+:2] = cp.queue % CLASSES;
+              w[RET_CI_SRC_IN_LSB+:3] = cp.bank;
+              ret_due[j*MODULES+o].push_back(cycle + RET_LAT);
+              ret_word[j*MODULES+o].push_back(w);
+            end
+          end
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ret_due[e].size() != 0 && ret_due[e][0] == cycle + 1) begin
+        rv[e] = 1'b1;
+        rp[e*RET_CI_W+:RET_CI_W] = ret_word[e][0];
+        if (last_ret < 0) last_ret = cycle;
+      end
+    end
+    ret_vld <= rv;
+    ret_payload <= rp;
+
+    // arrivals for the next cycle, which is a read cycle when this one writes
+    ev = '0;
+    eq = '0;
+    eo = '0;
+    if (!phase_read) begin
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        int q;
+        bit [MODULES-1:0] om;
+        q = -1;
+        if (pend_queue[a].size() != 0) begin
+          q  = pend_queue[a].pop_front();
+          om = pend_omset[a].pop_front();
+        end else if (bank_mask[a] && $urandom_range(99) < enq_percent) begin
+          int cls;
+          do cls = $urandom_range(CLASSES - 1); while (!class_mask[cls]);
+          if ($urandom_range(99) < mc_percent) begin
+            q = UC_QUEUES + cls;
+            do om = $urandom(); while (om == 0);
+          end else begin
+            q = $urandom_range(dest_limit - 1) * CLASSES + cls;
+          end
+        end
+        if (q >= 0 && im_queue[a][q].size() < QUEUE_LIMIT) begin
+          ev[a] = 1'b1;
+          eq[a*QUEUE_W+:QUEUE_W] = q;
+          eo[a*MODULES+:MODULES] = om;
+          push_cell(a, q, om);
+          cells[next_id-1].enq_cycle = cycle;
+        end
+      end
+    end
+    enq_vld   <= ev;
+    enq_queue <= eq;
+    enq_omset <= eo;
+
+    // queue waits
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (im_queue[a][q].size() != 0 && cycle - wait_start[a][q] > max_wait[a][q]) begin
+          max_wait[a][q] = cycle - wait_start[a][q];
+        end
+      end
+    end
+
+    // fence toggles, one center module stays in service
+    if (toggle_percent != 0 && $urandom_range(999) < toggle_percent) begin
+      int j;
+      bit [CENTERS-1:0] en;
+      j  = $urandom_range(CENTERS - 1);
+      en = enable_req ^ (1 << j);
+      if (en != 0) enable_req = en;
+    end
+    enable_hist.push_back(cm_enable);
+    cm_enable <= enable_req;
+
+    phase_read <= !phase_read;
+    cycle <= cycle + 1;
+  endtask
+
+  task automatic clear_model();
+    cells.delete();
+    next_id = 0;
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      pend_queue[a].delete();
+      pend_omset[a].delete();
+      for (int q = 0; q < QUEUES; q++) begin
+        im_queue[a][q].delete();
+        next_seq[a][q] = 0;
+        inflight[a][q] = 0;
+        pinned[a][q] = -1;
+        last_link[a][q] = -1;
+        grant_count[a][q] = 0;
+        max_wait[a][q] = 0;
+        wait_start[a][q] = 0;
+        for (int o = 0; o < MODULES; o++) delivered_seq[a][q][o] = 0;
+      end
+    end
+    for (int j = 0; j < CENTERS; j++) begin
+      cm_load[j] = 0;
+      svc_percent[j] = 100;
+      for (int o = 0; o < MODULES; o++) begin
+        last_slot[j][o] = -1;
+        for (int l = 0; l < MOD_PORTS * (MOD_PORTS + 1) * CLASSES; l++) cm_loc[j][o][l].delete();
+        for (int l = 0; l < (MOD_PORTS + 1) * CLASSES; l++) occ[j][o][l] = 0;
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      ret_due[e].delete();
+      ret_word[e].delete();
+    end
+    enable_hist.delete();
+    enq_percent = 0;
+    class_mask = (1 << CLASSES) - 1;
+    mc_percent = 0;
+    bank_mask = (1 << MOD_PORTS) - 1;
+    dest_limit = PORTS;
+    toggle_percent = 0;
+    fence_test = 0;
+    fence_seen = 0;
+    last_ret = -1;
+    delivered = 0;
+    granted = 0;
+    lat_min = 1000000;
+    lat_max = 0;
+  endtask
+
+  task automatic reset_dut();
+    rst = 1'b1;
+    clear_model();
+    cm_loc_cap = CM_LOC_CAP_RESET;
+    for (int p = 0; p < CLASSES; p++) cm_class_cap[p*CAP_W+:CAP_W] = CM_CLASS_SHARE;
+    cm_enable  = '1;
+    enable_req = '1;
+    repeat (3) @(posedge clk);
+    @(negedge clk) rst = 1'b0;
+  endtask
+
+  task automatic run(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // wait until every cell has left the model, returns included
+  task automatic drain(int limit);
+    int left;
+    enq_percent = 0;
+    for (int t = 0; t < limit; t++) begin
+      @(posedge clk);
+      left = 0;
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        for (int q = 0; q < QUEUES; q++) left += im_queue[a][q].size() + inflight[a][q];
+      end
+      if (left == 0) return;
+    end
+    fail($sformatf("not drained after %0d cycles, %0d left", limit, left));
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      for (int q = 0; q < QUEUES; q++) begin
+        if (im_queue[a][q].size() + inflight[a][q] != 0) begin
+          $display("  bank %0d queue %0d: %0d waiting, %0d in flight on CM %0d", a, q,
+                   im_queue[a][q].size(), inflight[a][q], pinned[a][q]);
+        end
+      end
+    end
+  endtask
+
+  function automatic int uc(int port, int cls);
+    return port * CLASSES + cls;
+  endfunction
+
+  // tests
+  int results[string];
+
+  task automatic check(string name, bit ok, string detail);
+    if (!ok) fail({name, ": ", detail});
+    results[name] = ok;
+    $display("%s %s: %s", ok ? "pass" : "FAIL", name, detail);
+  endtask
+
+  task automatic test_zero_load();
+    int snapshot;
+    reset_dut();
+    run(4);
+    for (int i = 0; i < 6; i++) begin
+      offer(i % MOD_PORTS, uc(i % PORTS, i % CLASSES));
+      run(40);
+    end
+    drain(200);
+    check("zero_load_latency", lat_max == ZERO_LOAD && lat_min == ZERO_LOAD, $sformatf(
+          "enq to grant %0d..%0d cycles", lat_min, lat_max));
+  endtask
+
+  task automatic test_return_latency();
+    int gap;
+    reset_dut();
+    cm_loc_cap = 0;
+    svc_percent[0] = 0;
+    for (int j = 1; j < CENTERS; j++) enable_req[j] = 1'b0;
+    run(4);
+    offer(0, uc(1, 1));
+    offer(0, uc(1, 1));
+    run(30);
+    svc_percent[0] = 100;
+    run(40);
+    gap = cells[1].grant_cycle - last_ret;
+    drain(200);
+    check("return_to_credit", cells[1].grant_cycle >= 0 && gap <= CREDIT_USE, $sformatf(
+          "return to the grant it allows %0d cycles", gap));
+  endtask
+
+  task automatic test_line_rate();
+    int first;
+    int count;
+    reset_dut();
+    run(4);
+    for (int i = 0; i < 200; i++) offer(0, uc(2, 1));
+    run(420);
+    count = grant_count[0][uc(2, 1)];
+    drain(400);
+    check("single_flow_line_rate", count >= 190, $sformatf("%0d grants in 200 slots", count));
+  endtask
+
+  task automatic test_class0_vs_bulk();
+    int worst;
+    reset_dut();
+    run(4);
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      for (int i = 0; i < QUEUE_LIMIT; i++) offer(a, uc((a + i) % PORTS, CLASSES - 1));
+    end
+    run(60);
+    lat_max = 0;
+    worst   = 0;
+    for (int i = 0; i < 10; i++) begin
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        for (int k = 0; k < 2; k++) offer(a, uc((a + i) % PORTS, CLASSES - 1));
+      end
+      offer(0, uc(i % PORTS, 0));
+      run(16);
+      if (cells[next_id-1].grant_cycle < 0) worst = 1000;
+      else if (cells[next_id-1].grant_cycle - cells[next_id-1].enq_cycle > worst)
+        worst = cells[next_id-1].grant_cycle - cells[next_id-1].enq_cycle;
+    end
+    drain(2000);
+    check("class0_beside_bulk", worst == ZERO_LOAD, $sformatf(
+          "class-0 enq to grant at most %0d", worst));
+  endtask
+
+  task automatic test_pinned_free();
+    int f;
+    reset_dut();
+    for (int j = 2; j < CENTERS; j++) enable_req[j] = 1'b0;
+    run(4);
+    f = uc(5, 1);
+    // both pinned queues stay backlogged, so only the bound lets the free queue in
+    for (int i = 0; i < 400; i++) begin
+      offer(0, uc(0, 1));
+      offer(1, uc(1, 1));
+      if (i < 10) offer(0, uc(0, 1));
+      if (i == 20) offer(0, f);
+    end
+    run(900);
+    check("free_beside_pinned", grant_count[0][f] == 1 && max_wait[0][f] <= 2 * URGENT_SLOTS + 20,
+          $sformatf("free queue waited %0d cycles beside two pinned flows", max_wait[0][f]));
+    drain(3000);
+  endtask
+
+  task automatic test_placement();
+    int got;
+    int snapshot[CENTERS];
+    int least;
+    reset_dut();
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 0;
+    run(4);
+    // park cells on the center modules, a different number on each
+    for (int j = 0; j < CENTERS - 1; j++) begin
+      for (int k = 0; k <= j; k++) offer(0, uc(j, 2));
+      run(2 * (j + 1) + 12);
+    end
+    run(20);
+    least = cm_load[0];
+    for (int j = 0; j < CENTERS; j++) begin
+      snapshot[j] = cm_load[j];
+      if (cm_load[j] < least) least = cm_load[j];
+    end
+    offer(1, uc(7 % PORTS, 2));
+    run(20);
+    got = last_link[1][uc(7%PORTS, 2)];
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 100;
+    drain(2000);
+    check("placement_by_load", got >= 0 && snapshot[got] == least, $sformatf(
+          "free queue placed on CM %0d holding %0d cells, least %0d",
+          got,
+          got >= 0 ? snapshot[got] : -1,
+          least
+          ));
+  endtask
+
+  task automatic test_hold();
+    int q0;
+    int q1;
+    bit split;
+    reset_dut();
+    q0 = uc(0, 1);
+    q1 = uc(1, 1);
+    for (int j = 1; j < CENTERS; j++) enable_req[j] = 1'b0;
+    run(4);
+    for (int i = 0; i < 300; i++) begin
+      offer(0, q0);
+      offer(1, q1);
+    end
+    run(40);
+    enable_req = '1;
+    split = 0;
+    for (int t = 0; t < 600; t++) begin
+      run(1);
+      if (last_link[0][q0] != last_link[1][q1] && grant_count[0][q0] > 0) split = 1;
+    end
+    check("hold_rule", split, $sformatf(
+          "queues on CM %0d and CM %0d", last_link[0][q0], last_link[1][q1]));
+    drain(4000);
+  endtask
+
+  task automatic test_stalled_link();
+    int q;
+    int moved;
+    reset_dut();
+    q = uc(3, 2);
+    for (int j = 1; j < CENTERS; j++) enable_req[j] = 1'b0;
+    run(4);
+    for (int i = 0; i < 400; i++) offer(0, q);
+    run(30);
+    // the shared output of CM 0 now runs at a quarter of line rate
+    svc_percent[0] = 25;
+    enable_req = '1;
+    moved = 0;
+    for (int t = 0; t < 800; t++) begin
+      run(1);
+      if (last_link[0][q] != 0) moved++;
+    end
+    svc_percent[0] = 100;
+    check("stalled_link_moves", moved > 400, $sformatf(
+          "queue off the slow module for %0d of 800 cycles", moved));
+    drain(4000);
+  endtask
+
+  task automatic test_fence();
+    int seen_idle;
+    reset_dut();
+    enq_percent = 60;
+    mc_percent  = 10;
+    run(200);
+    fence_cm = 1;
+    fence_test = 1;
+    enable_req[fence_cm] = 1'b0;
+    run(400);
+    seen_idle = fence_seen;
+    enable_req[fence_cm] = 1'b1;
+    fence_test = 0;
+    fence_seen = 0;
+    run(100);
+    drain(4000);
+    check("fence_with_grants_in_flight", seen_idle, "center module reported idle once drained");
+  endtask
+
+  task automatic test_repeat_queue();
+    int q;
+    reset_dut();
+    q = uc(4, 0);
+    run(4);
+    // one cell: no second grant from the stale read-ahead
+    offer(2, q);
+    run(30);
+    // two cells on a free queue: both on one link
+    offer(2, uc(6, 0));
+    offer(2, uc(6, 0));
+    run(30);
+    // a location with one credit and two cells
+    cm_loc_cap = 0;
+    svc_percent[0] = 30;
+    svc_percent[1] = 30;
+    svc_percent[2] = 30;
+    svc_percent[3] = 30;
+    for (int i = 0; i < 8; i++) offer(3, uc(3, 3));
+    run(200);
+    drain(1000);
+    check("stale_read_ahead", grant_count[2][q] == 1 && grant_count[3][uc(3, 3)] == 8,
+          "repeat grants, second link and over-charge caught by the checker");
+  endtask
+
+  task automatic test_random(int seed_offset, int cycles, int toggles);
+    reset_dut();
+    enq_percent = 70;
+    mc_percent = 15;
+    toggle_percent = toggles;
+    dest_limit = PORTS;
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 40 + $urandom_range(60);
+    cm_loc_cap = $urandom_range(CM_CLASS_SHARE);
+    run(cycles);
+    toggle_percent = 0;
+    enable_req = '1;
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 100;
+    drain(20000);
+    check($sformatf("random_%0d", seed_offset), 1, $sformatf(
+          "%0d cells granted, %0d copies delivered", granted, delivered));
+  endtask
+
+  initial begin
+    int failed;
+    enq_vld = '0;
+    ret_vld = '0;
+    enq_queue = '0;
+    enq_omset = '0;
+    ret_payload = '0;
+    errors = 0;
+    test_zero_load();
+    test_return_latency();
+    test_line_rate();
+    test_class0_vs_bulk();
+    test_pinned_free();
+    test_placement();
+    test_hold();
+    test_stalled_link();
+    test_repeat_queue();
+    test_fence();
+    test_random(0, 3000, 0);
+    test_random(1, 3000, 20);
+    failed = 0;
+    foreach (results[name]) if (!results[name]) failed++;
+    $display("%0d passed, %0d failed", results.size() - failed, failed);
+    if (errors != 0) $error("%0d checker errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,225 @@
+module flo_im_cand #(
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
+) (
+    input  wire                                                   clk,
+    input  wire                                                   rst,
+    input  wire                                                   load,
+    input  wire [                                    CENTERS-1:0] cm_enable,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_nonempty,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_two,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_held,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_avoid,
+    input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
+    input  wire [                            CLASSES*MODULES-1:0] mc_omset,
+    input  wire [                                    CLASSES-1:0] mc_turn,
+    input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
+    input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
+    input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
+    input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred2_mc,
+    input  wire [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_ptr,
+    input  wire [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_ptr,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_vld_reg,
+    output reg  [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_idx_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_two_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_cred2_reg,
+    output reg  [                    CLASSES*CENTERS*MODULES-1:0] pin_oms_reg,
+    output reg  [                                    CLASSES-1:0] free_vld_reg,
+    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx_reg,
+    output reg  [                                    CLASSES-1:0] free_two_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_req_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_cred2_reg,
+    output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
+    output reg  [                                    CLASSES-1:0] stall_vld_reg,
+    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg
+);
+
+  `include "flo_defs.vh"
+
+  localparam SLICE = PORTS + 1;
+  localparam SLICE_W = $clog2(SLICE);
+
+  // queue order within a class slice: unicast by destination, multicast last
+  genvar p;
+  genvar j;
+  genvar e;
+  generate
+    for (p = 0; p < CLASSES; p = p + 1) begin : g_class
+      wire [MODULES-1:0] omset = mc_omset[p*MODULES+:MODULES];
+      wire [SLICE-1:0] base;
+      wire [SLICE-1:0] free;
+      wire [SLICE-1:0] two;
+      wire [SLICE-1:0] avoid;
+      wire [SLICE*CENTERS-1:0] pin;
+      wire [SLICE*CENTERS-1:0] cred1;
+      wire [SLICE*CENTERS-1:0] cred2;
+      wire [SLICE*MODULES-1:0] oms;
+      wire [SLICE-1:0] any_credit;
+      wire [SLICE-1:0] stalled;
+      wire [SLICE-1:0] free_elig;
+
+      for (e = 0; e < SLICE; e = e + 1) begin : g_entry
+        localparam integer Q = (e < PORTS) ? e * CLASSES + p : UC_QUEUES + p;
+        wire [CENTERS-1:0] credit_here;
+        wire [CENTERS-1:0] pin_here = q_pin[Q*CENTERS+:CENTERS];
+
+        if (e < PORTS) begin : g_uc
+          assign base[e] = q_nonempty[Q] && !q_held[Q];
+          assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
+          for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+            assign cred1[e*CENTERS+j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
+            assign cred2[e*CENTERS+j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
+          end
+        end else begin : g_mc
+          // a multicast cell needs room in every crosspoint bank of its set
+          assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
+          assign oms[e*MODULES+:MODULES] = omset;
+          for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+            assign cred1[e*CENTERS+j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
+            assign cred2[e*CENTERS+j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
+          end
+        end
+
+        assign credit_here = cred1[e*CENTERS+:CENTERS] & cm_enable;
+        assign free[e] = q_free[Q];
+        assign two[e] = q_two[Q];
+        assign avoid[e] = q_avoid[Q];
+        assign pin[e*CENTERS+:CENTERS] = pin_here;
+        assign any_credit[e] = |credit_here;
+        assign stalled[e] = base[e] && !free[e] && any_credit[e]
+            && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
+        assign free_elig[e] = base[e] && free[e] && any_credit[e];
+      end
+
+      // pinned queues, one pick per center module
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_pinned
+        wire [SLICE-1:0] elig;
+        wire [SLICE-1:0] gnt;
+        wire [SLICE_W-1:0] idx;
+        wire any;
+        for (e = 0; e < SLICE; e = e + 1) begin : g_elig
+          // a queue marked by the hold rule is not offered to its old module again
+          assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
+              && cred1[e*CENTERS+j] && cm_enable[j];
+        end
+        flo_rr_pick #(
+            .WIDTH(SLICE)
+        ) u_pick (
+            .req    (elig),
+            .start  (pin_ptr[(p*CENTERS+j)*SLICE_W+:SLICE_W]),
+            .gnt    (gnt),
+            .gnt_idx(idx),
+            .any    (any)
+        );
+
+        always @(posedge clk) begin
+          if (rst) begin
+            pin_vld_reg[p*CENTERS+j] <= 1'b0;
+          end else if (load) begin
+            pin_vld_reg[p*CENTERS+j] <= any;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (load) begin
+            pin_idx_reg[(p*CENTERS+j)*SLICE_W+:SLICE_W] <= idx;
+            pin_two_reg[p*CENTERS+j] <= |(gnt & two);
+            pin_cred2_reg[p*CENTERS+j] <= |(gnt & column(cred2, j));
+            pin_oms_reg[(p*CENTERS+j)*MODULES+:MODULES] <= select_oms(gnt, oms);
+          end
+        end
+      end
+
+      // free queues, one pick per class, offered to every center module with room
+      wire [SLICE-1:0] free_gnt;
+      wire [SLICE_W-1:0] free_idx;
+      wire free_any;
+      wire [CENTERS-1:0] free_req;
+      wire [CENTERS-1:0] free_cred2;
+      wire [CENTERS-1:0] free_pin;
+      wire [CENTERS-1:0] free_other;
+      wire free_avoid = |(free_gnt & avoid);
+
+      flo_rr_pick #(
+          .WIDTH(SLICE)
+      ) u_free (
+          .req    (free_elig),
+          .start  (free_ptr[p*SLICE_W+:SLICE_W]),
+          .gnt    (free_gnt),
+          .gnt_idx(free_idx),
+          .any    (free_any)
+      );
+
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_free
+        assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
+        assign free_cred2[j] = |(free_gnt & column(cred2, j));
+        assign free_pin[j]   = |(free_gnt & column(pin, j));
+      end
+
+      // a queue released by the hold rule skips its old center module once
+      assign free_other = free_req & ~free_pin;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      // only the index of the stalled queue is kept
+      wire [SLICE-1:0] stall_gnt;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SLICE_W-1:0] stall_idx;
+      wire stall_any;
+      flo_rr_pick #(
+          .WIDTH(SLICE)
+      ) u_stall (
+          .req    (stalled),
+          .start  (free_ptr[p*SLICE_W+:SLICE_W]),
+          .gnt    (stall_gnt),
+          .gnt_idx(stall_idx),
+          .any    (stall_any)
+      );
+
+      always @(posedge clk) begin
+        if (rst) begin
+          free_vld_reg[p]  <= 1'b0;
+          stall_vld_reg[p] <= 1'b0;
+        end else if (load) begin
+          free_vld_reg[p]  <= free_any;
+          stall_vld_reg[p] <= stall_any;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load) begin
+          free_idx_reg[p*SLICE_W+:SLICE_W] <= free_idx;
+          free_two_reg[p] <= |(free_gnt & two);
+          free_req_reg[p*CENTERS+:CENTERS] <= (free_avoid && |free_other) ? free_other : free_req;
+          free_cred2_reg[p*CENTERS+:CENTERS] <= free_cred2;
+          free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
+          stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
+        end
+      end
+    end
+  endgenerate
+
+  function automatic [SLICE-1:0] column;
+    input [SLICE*CENTERS-1:0] bits;
+    input integer cm;
+    integer i;
+    begin
+      for (i = 0; i < SLICE; i = i + 1) column[i] = bits[i*CENTERS+cm];
+    end
+  endfunction
+
+  function automatic [MODULES-1:0] select_oms;
+    input [SLICE-1:0] onehot;
+    input [SLICE*MODULES-1:0] sets;
+    integer i;
+    begin
+      select_oms = {MODULES{1'b0}};
+      for (i = 0; i < SLICE; i = i + 1) begin
+        if (onehot[i]) select_oms = select_oms | sets[i*MODULES+:MODULES];
+      end
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,190 @@
+module flo_im_credit #(
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
+) (
+    input  wire                                                         clk,
+    input  wire                                                         rst,
+    input  wire [                                                  8:0] cm_loc_cap,
+    input  wire [                                        CLASSES*9-1:0] cm_class_cap,
+    input  wire [                                  CENTERS*MODULES-1:0] ret_vld,
+    input  wire [                               CENTERS*MODULES*12-1:0] ret_payload,
+    input  wire [                                          CENTERS-1:0] charge_vld,
+    input  wire [                                          CENTERS-1:0] charge_mc,
+    input  wire [    CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] charge_class,
+    input  wire [CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] charge_port,
+    input  wire [                                  CENTERS*MODULES-1:0] charge_om,
+    output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
+    output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
+    output wire [                          CENTERS*CLASSES*MODULES-1:0] cred1_mc,
+    output wire [                          CENTERS*CLASSES*MODULES-1:0] cred2_mc,
+    output wire [                                       CENTERS*16-1:0] load,
+    output wire [                                          CENTERS-1:0] load_zero,
+    output wire                                                         fatal
+);
+
+  `include "flo_defs.vh"
+
+  localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
+  localparam USED_W = $clog2(CM_CLASS_SHARE + 2);
+  localparam POOL_W = $clog2(CM_POOL + 2);
+  localparam CLS_W = $clog2(CM_CLASS_SHARE + 2);
+  localparam LOAD_W = 16;
+  localparam integer USED_MAX_INT = CM_CLASS_SHARE + 1;
+  localparam integer POOL_INT = CM_POOL;
+  localparam integer SHARE_INT = CM_CLASS_SHARE;
+  localparam [USED_W-1:0] USED_MAX = USED_MAX_INT[USED_W-1:0];
+  localparam [POOL_W-1:0] POOL_CELLS = POOL_INT[POOL_W-1:0];
+  localparam [CAP_W-1:0] SHARE = SHARE_INT[CAP_W-1:0];
+
+  // effective caps
+  wire [CAP_W-1:0] loc_cap = (cm_loc_cap > SHARE) ? SHARE : cm_loc_cap;
+  wire [CLASSES*CAP_W-1:0] class_cap;
+
+  genvar j;
+  genvar o;
+  genvar l;
+  genvar p;
+  generate
+    for (p = 0; p < CLASSES; p = p + 1) begin : g_cap
+      assign class_cap[p*CAP_W+:CAP_W] = (cm_class_cap[p*CAP_W+:CAP_W] > SHARE) ?
+          SHARE : cm_class_cap[p*CAP_W+:CAP_W];
+    end
+  endgenerate
+
+  wire [CENTERS*MODULES*BANK_LOCS-1:0] fault;
+  wire [CENTERS-1:0] load_fault;
+
+  generate
+    for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+      wire [LOAD_W-1:0] charge_copies;
+      wire [LOAD_W-1:0] return_copies;
+      reg  [LOAD_W-1:0] load_reg;
+
+      for (o = 0; o < MODULES; o = o + 1) begin : g_om
+        localparam integer ENTRY = j * MODULES + o;
+        wire [RET_CI_W-1:0] payload = ret_payload[ENTRY*RET_CI_W+:RET_CI_W];
+        wire ret_mc = payload[RET_CI_MC_BIT];
+        wire [CLASS_W-1:0] ret_class = payload[RET_CI_CLASS_LSB+:CLASS_W];
+        localparam integer BASE_INT = o * MOD_PORTS;
+        localparam [RET_CI_MC_BIT-1:0] BASE = BASE_INT[RET_CI_MC_BIT-1:0];
+        wire [RET_CI_MC_BIT-1:0] ret_port = payload[RET_CI_DEST_LSB+:RET_CI_MC_BIT] - BASE;
+        wire [CLASS_W-1:0] chg_class = charge_class[j*CLASS_W+:CLASS_W];
+        wire [IN_W-1:0] chg_port = charge_port[j*IN_W+:IN_W];
+
+        wire [BANK_LOCS-1:0] plus;
+        wire [BANK_LOCS-1:0] minus;
+        reg [POOL_W-1:0] pool_reg;
+        reg [CLASSES*CLS_W-1:0] cls_reg;
+        integer c;
+
+        for (l = 0; l < BANK_LOCS; l = l + 1) begin : g_loc
+          localparam integer LOC_CLASS = l % CLASSES;
+          localparam integer LOC_PORT = l / CLASSES;
+          localparam LOC_MC = (LOC_PORT == MOD_PORTS);
+          localparam [CLASS_W-1:0] CLASS_ID = LOC_CLASS[CLASS_W-1:0];
+          localparam [IN_W-1:0] PORT_ID = LOC_PORT[IN_W-1:0];
+          wire inc;
+          wire dec;
+          reg [USED_W-1:0] used_reg;
+          reg [USED_W-1:0] used_next;
+          wire [CAP_W-1:0] used_wide = {{(CAP_W - USED_W) {1'b0}}, used_reg};
+          wire [CLS_W-1:0] cls = cls_reg[LOC_CLASS*CLS_W+:CLS_W];
+          wire [CAP_W-1:0] ccap = class_cap[LOC_CLASS*CAP_W+:CAP_W];
+          wire [CAP_W-1:0] cls_wide = {{(CAP_W - CLS_W) {1'b0}}, cls};
+
+          assign inc = charge_vld[j] && charge_om[ENTRY] && (charge_mc[j] == LOC_MC)
+              && (chg_class == CLASS_ID) && (LOC_MC || (chg_port == PORT_ID));
+          assign dec = ret_vld[ENTRY] && (ret_mc == LOC_MC) && (ret_class == CLASS_ID)
+              && (LOC_MC || (ret_port == {{(RET_CI_MC_BIT - IN_W) {1'b0}}, PORT_ID}));
+
+          // pool cells are the cells past the first
+          assign plus[l] = inc && !dec && (used_reg != 0);
+          assign minus[l] = dec && !inc && (used_reg > 1);
+          assign fault[ENTRY*BANK_LOCS+l] = (inc && !dec && used_reg == USED_MAX)
+              || (dec && !inc && used_reg == 0);
+
+          always @* begin
+            used_next = used_reg;
+            if (inc && !dec) used_next = used_reg + 1'b1;
+            else if (dec && !inc) used_next = used_reg - 1'b1;
+          end
+
+          always @(posedge clk) begin
+            if (rst) used_reg <= {USED_W{1'b0}};
+            else used_reg <= used_next;
+          end
+
+
+          // room for one more cell, and for two
+          if (LOC_MC) begin : g_mc
+            localparam integer FLAG = (j * CLASSES + LOC_CLASS) * MODULES + o;
+            assign cred1_mc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+                && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
+            assign cred2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+                && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
+          end else begin : g_uc
+            localparam integer FLAG = (j * CLASSES + LOC_CLASS) * PORTS + o * MOD_PORTS + LOC_PORT;
+            assign cred1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+                && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
+            assign cred2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+                && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
+          end
+        end
+
+        // one charge and one return per crosspoint bank and cycle
+        always @(posedge clk) begin
+          if (rst) begin
+            pool_reg <= {POOL_W{1'b0}};
+            cls_reg  <= {CLASSES * CLS_W{1'b0}};
+          end else begin
+            pool_reg <= pool_reg + {{(POOL_W - 1) {1'b0}}, |plus} - {{(POOL_W - 1) {1'b0}}, |minus};
+            for (c = 0; c < CLASSES; c = c + 1) begin
+              cls_reg[c*CLS_W+:CLS_W] <= cls_reg[c*CLS_W+:CLS_W]
+                  + {{(CLS_W - 1) {1'b0}}, class_plus(plus, c)} -
+                  {{(CLS_W - 1) {1'b0}}, class_plus(minus, c)};
+            end
+          end
+        end
+      end
+
+      // cells of this input module in or on their way to center module j
+      assign charge_copies = charge_vld[j] ? count_ones(charge_om[j*MODULES+:MODULES]) : 0;
+      assign return_copies = count_ones(ret_vld[j*MODULES+:MODULES]);
+      assign load_fault[j] = (load_reg + charge_copies) < return_copies;
+
+      always @(posedge clk) begin
+        if (rst) load_reg <= {LOAD_W{1'b0}};
+        else load_reg <= load_reg + charge_copies - return_copies;
+      end
+
+      assign load[j*LOAD_W+:LOAD_W] = load_reg;
+      assign load_zero[j] = load_reg == 0;
+    end
+  endgenerate
+
+  assign fatal = |fault || |load_fault;
+
+  function automatic class_plus;
+    input [BANK_LOCS-1:0] bits;
+    input integer cls;
+    integer i;
+    begin
+      class_plus = 1'b0;
+      for (i = 0; i < BANK_LOCS; i = i + 1) begin
+        if (i % CLASSES == cls) class_plus = class_plus | bits[i];
+      end
+    end
+  endfunction
+
+  function automatic [LOAD_W-1:0] count_ones;
+    input [MODULES-1:0] bits;
+    integer i;
+    begin
+      count_ones = {LOAD_W{1'b0}};
+      for (i = 0; i < MODULES; i = i + 1) count_ones = count_ones + bits[i];
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,543 @@
+module flo_im_match #(
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
+) (
+    input  wire                                                             clk,
+    input  wire                                                             rst,
+    input  wire                                                             load_b,
+    input  wire                                                             load_c,
+    input  wire [                                      CENTERS*CENTERS-1:0] rank,
+    input  wire [            ((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] rot,
+    input  wire [                                              CENTERS-1:0] enable,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_vld,
+    input  wire [MOD_PORTS*CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_idx,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_two,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_cred2,
+    input  wire [                    MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_oms,
+    input  wire [                                    MOD_PORTS*CLASSES-1:0] free_vld,
+    input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx,
+    input  wire [                                    MOD_PORTS*CLASSES-1:0] free_two,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_req,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2,
+    input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
+    input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
+    input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx,
+    input  wire [                                    MOD_PORTS*CLASSES-1:0] urgent,
+    input  wire [                                            MOD_PORTS-1:0] prev_vld,
+    input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] prev_link,
+    input  wire [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] prev_class,
+    input  wire [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] prev_idx,
+    input  wire [                                    MOD_PORTS*MODULES-1:0] prev_oms,
+    output reg  [                                            MOD_PORTS-1:0] gnt_vld_reg,
+    output reg  [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] gnt_link_reg,
+    output reg  [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] gnt_class_reg,
+    output reg  [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] gnt_idx_reg,
+    output reg  [                                    MOD_PORTS*MODULES-1:0] gnt_oms_reg,
+    output reg  [                                            MOD_PORTS-1:0] gnt_free_reg,
+    output reg  [                                              CENTERS-1:0] share_reg,
+    output reg  [    CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] share_bank_reg,
+    output reg  [        CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] share_class_reg,
+    output reg  [                  CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] share_idx_reg,
+    output reg  [                                            MOD_PORTS-1:0] stall_reg,
+    output reg  [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] stall_class_reg,
+    output reg  [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
+    output reg  [                                    MOD_PORTS*CLASSES-1:0] fwait_reg,
+    output reg                                                              idle_reg
+);
+
+  `include "flo_defs.vh"
+
+  localparam SLICE_W = $clog2(PORTS + 1);
+  localparam integer PORTS_INT = PORTS;
+  localparam [SLICE_W-1:0] MC_IDX = PORTS_INT[SLICE_W-1:0];
+  localparam CELLS = MOD_PORTS * CENTERS;
+  localparam LEVELS = 4;
+  localparam LEVEL_PIN0 = 0;
+  localparam LEVEL_FREE0 = 1;
+  localparam LEVEL_PIN1 = 2;
+  localparam LEVEL_FREE1 = 3;
+
+  // stage b: drop what the matching now in stage d has used up
+  wire [CENTERS*MODULES-1:0] prev_link_oms;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_ok;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link;
+  wire [MOD_PORTS*CLASSES-1:0] urgent_on;
+
+  genvar a;
+  genvar p;
+  genvar j;
+  genvar i;
+  genvar r;
+  generate
+    for (j = 0; j < CENTERS; j = j + 1) begin : g_prev
+      reg [MODULES-1:0] oms;
+      integer b;
+      always @* begin
+        oms = {MODULES{1'b0}};
+        for (b = 0; b < MOD_PORTS; b = b + 1) begin
+          if (prev_vld[b] && prev_link[b*CM_W+:CM_W] == j) oms = oms | prev_oms[b*MODULES+:MODULES];
+        end
+      end
+      assign prev_link_oms[j*MODULES+:MODULES] = oms;
+    end
+
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
+      wire [CM_W-1:0] plink = prev_link[a*CM_W+:CM_W];
+      wire [CLASS_W-1:0] pclass = prev_class[a*CLASS_W+:CLASS_W];
+      wire [SLICE_W-1:0] pidx = prev_idx[a*SLICE_W+:SLICE_W];
+      for (p = 0; p < CLASSES; p = p + 1) begin : g_class
+        localparam integer AP = a * CLASSES + p;
+        wire [SLICE_W-1:0] fidx = free_idx[AP*SLICE_W+:SLICE_W];
+        wire free_same = prev_vld[a] && pclass == p && pidx == fidx;
+        wire [CENTERS-1:0] free_fix;
+        for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+          localparam integer APJ = AP * CENTERS + j;
+          wire [SLICE_W-1:0] idx = pin_idx[APJ*SLICE_W+:SLICE_W];
+          wire pin_same = prev_vld[a] && pclass == p && pidx == idx;
+          wire pin_hit = |(prev_link_oms[j*MODULES+:MODULES] & pin_oms[APJ*MODULES+:MODULES]);
+          wire free_hit = |(prev_link_oms[j*MODULES+:MODULES] & free_oms[AP*MODULES+:MODULES]);
+
+          // the same queue again needs a second cell on the same link, and
+          // multicast waits for its next head cell
+          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j
+              && idx != MC_IDX)) && (!pin_hit || pin_cred2[APJ]);
+          assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
+              && plink == j && fidx != MC_IDX)) && (!free_hit || free_cred2[APJ]);
+        end
+
+        // a free queue that waited too long takes its least loaded link
+        wire [CENTERS-1:0] by_rank = to_rank(free_fix, rank);
+        wire [CENTERS-1:0] first_rank = by_rank & ~(by_rank - 1'b1);
+        assign urgent_on[AP] = urgent[AP] && |free_fix;
+        assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? from_rank(
+            first_rank, rank
+        ) : {CENTERS{1'b0}};
+        assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
+      end
+    end
+  endgenerate
+
+  // links claimed by urgent queues, per pass
+  reg [CENTERS-1:0] claim0;
+  reg [CENTERS-1:0] claim1;
+  integer cb;
+  integer cp;
+  always @* begin
+    claim0 = {CENTERS{1'b0}};
+    claim1 = {CENTERS{1'b0}};
+    for (cb = 0; cb < MOD_PORTS; cb = cb + 1) begin
+      for (cp = 0; cp < CLASSES; cp = cp + 1) begin
+        if (cp == 0) claim0 = claim0 | urgent_link[(cb*CLASSES+cp)*CENTERS+:CENTERS];
+        else claim1 = claim1 | urgent_link[(cb*CLASSES+cp)*CENTERS+:CENTERS];
+      end
+    end
+  end
+
+  // requests per level in link space
+  wire [LEVELS*CELLS-1:0] req_link;
+  generate
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_level
+      reg [CENTERS-1:0] pin1;
+      reg [CENTERS-1:0] free1;
+      reg [CENTERS-1:0] urg1;
+      reg urgent_bank1;
+      wire [CENTERS-1:0] pin0 = pin_ok[(a*CLASSES)*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] urg0 = urgent_link[(a*CLASSES)*CENTERS+:CENTERS];
+      wire urgent_bank0 = urgent_on[a*CLASSES];
+      integer c;
+      always @* begin
+        pin1 = {CENTERS{1'b0}};
+        free1 = {CENTERS{1'b0}};
+        urg1 = {CENTERS{1'b0}};
+        urgent_bank1 = 1'b0;
+        for (c = 1; c < CLASSES; c = c + 1) begin
+          pin1 = pin1 | pin_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
+          free1 = free1 | free_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
+          urg1 = urg1 | urgent_link[(a*CLASSES+c)*CENTERS+:CENTERS];
+          urgent_bank1 = urgent_bank1 | urgent_on[a*CLASSES+c];
+        end
+      end
+      assign req_link[LEVEL_PIN0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? urg0 : pin0 & ~claim0;
+      assign req_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} :
+          free_ok[(a*CLASSES)*CENTERS+:CENTERS] & ~claim0;
+      assign req_link[LEVEL_PIN1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? urg1 : pin1 & ~claim1;
+      assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? {CENTERS{1'b0}} :
+          free1 & ~claim1;
+    end
+  endgenerate
+
+  // rows rotate every slot, columns are ordered least loaded first
+  wire [MOD_PORTS*MOD_PORTS-1:0] row_of;
+  generate
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_row
+      localparam [IN_W:0] BANK = a;
+      localparam integer BANKS_INT = MOD_PORTS;
+      localparam [IN_W:0] BANKS = BANKS_INT[IN_W:0];
+      wire [IN_W:0] sum = BANK + {1'b0, rot};
+      wire [IN_W:0] row = (sum >= BANKS) ? sum - BANKS : sum;
+      for (i = 0; i < MOD_PORTS; i = i + 1) begin : g_hot
+        localparam [IN_W:0] ROW = i;
+        assign row_of[a*MOD_PORTS+i] = row == ROW;
+      end
+    end
+  endgenerate
+
+  wire [LEVELS*CELLS-1:0] req_grid;
+  generate
+    genvar lv;
+    for (lv = 0; lv < LEVELS; lv = lv + 1) begin : g_grid
+      for (i = 0; i < MOD_PORTS; i = i + 1) begin : g_i
+        for (r = 0; r < CENTERS; r = r + 1) begin : g_r
+          reg bit_value;
+          integer ba;
+          integer bj;
+          always @* begin
+            bit_value = 1'b0;
+            for (ba = 0; ba < MOD_PORTS; ba = ba + 1) begin
+              for (bj = 0; bj < CENTERS; bj = bj + 1) begin
+                bit_value = bit_value | (req_link[lv*CELLS+ba*CENTERS+bj] && row_of[ba*MOD_PORTS+i]
+                    && rank[bj*CENTERS+r]);
+              end
+            end
+          end
+          assign req_grid[lv*CELLS+i*CENTERS+r] = bit_value;
+        end
+      end
+    end
+  endgenerate
+
+  // pass one, class 0
+  wire [CELLS-1:0] pin0_grant;
+  wire [CELLS-1:0] free0_grant;
+  wire [MOD_PORTS-1:0] rows_mid;
+  wire [CENTERS-1:0] cols_mid;
+  wire [MOD_PORTS-1:0] rows_b;
+  wire [CENTERS-1:0] cols_b;
+
+  flo_im_wave #(
+      .ROWS(MOD_PORTS),
+      .COLS(CENTERS)
+  ) u_pin0 (
+      .req     (req_grid[LEVEL_PIN0*CELLS+:CELLS]),
+      .row_free(~{MOD_PORTS{1'b0}}),
+      .col_free(~{CENTERS{1'b0}}),
+      .gnt     (pin0_grant),
+      .row_left(rows_mid),
+      .col_left(cols_mid)
+  );
+
+  flo_im_wave #(
+      .ROWS(MOD_PORTS),
+      .COLS(CENTERS),
+      .PACK(1)
+  ) u_free0 (
+      .req     (req_grid[LEVEL_FREE0*CELLS+:CELLS]),
+      .row_free(rows_mid),
+      .col_free(cols_mid),
+      .gnt     (free0_grant),
+      .row_left(rows_b),
+      .col_left(cols_b)
+  );
+
+  reg [CELLS-1:0] pin0_reg;
+  reg [CELLS-1:0] free0_reg;
+  reg [MOD_PORTS-1:0] rows_reg;
+  reg [CENTERS-1:0] cols_reg;
+  reg [2*CELLS-1:0] bulk_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] pin_ok_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok_reg;
+  reg [MOD_PORTS*CLASSES-1:0] urgent_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link_reg;
+
+  always @(posedge clk) begin
+    if (load_b) begin
+      pin0_reg <= pin0_grant;
+      free0_reg <= free0_grant;
+      rows_reg <= rows_b;
+      cols_reg <= cols_b;
+      bulk_reg <= req_grid[LEVEL_PIN1*CELLS+:2*CELLS];
+      pin_ok_reg <= pin_ok;
+      free_ok_reg <= free_ok;
+      urgent_reg <= urgent_on;
+      urgent_link_reg <= urgent_link;
+    end
+  end
+
+  // stage c: pass two, classes 1 and up
+  wire [CELLS-1:0] pin1_grant;
+  wire [CELLS-1:0] free1_grant;
+  wire [MOD_PORTS-1:0] rows_mid1;
+  wire [CENTERS-1:0] cols_mid1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // banks left after the last pass are not needed
+  wire [MOD_PORTS-1:0] rows_c;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CENTERS-1:0] cols_c;
+
+  flo_im_wave #(
+      .ROWS(MOD_PORTS),
+      .COLS(CENTERS)
+  ) u_pin1 (
+      .req     (bulk_reg[0+:CELLS]),
+      .row_free(rows_reg),
+      .col_free(cols_reg),
+      .gnt     (pin1_grant),
+      .row_left(rows_mid1),
+      .col_left(cols_mid1)
+  );
+
+  flo_im_wave #(
+      .ROWS(MOD_PORTS),
+      .COLS(CENTERS),
+      .PACK(1)
+  ) u_free1 (
+      .req     (bulk_reg[CELLS+:CELLS]),
+      .row_free(rows_mid1),
+      .col_free(cols_mid1),
+      .gnt     (free1_grant),
+      .row_left(rows_c),
+      .col_left(cols_c)
+  );
+
+  // back to banks and links
+  wire [LEVELS*CELLS-1:0] grid_gnt = {free1_grant, pin1_grant, free0_reg, pin0_reg};
+  wire [LEVELS*CELLS-1:0] link_gnt;
+  generate
+    for (lv = 0; lv < LEVELS; lv = lv + 1) begin : g_back
+      for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_a
+        for (j = 0; j < CENTERS; j = j + 1) begin : g_j
+          reg bit_value;
+          integer bi;
+          integer br;
+          always @* begin
+            bit_value = 1'b0;
+            for (bi = 0; bi < MOD_PORTS; bi = bi + 1) begin
+              for (br = 0; br < CENTERS; br = br + 1) begin
+                bit_value = bit_value | (grid_gnt[lv*CELLS+bi*CENTERS+br] && row_of[a*MOD_PORTS+bi]
+                    && rank[j*CENTERS+br]);
+              end
+            end
+          end
+          assign link_gnt[lv*CELLS+a*CENTERS+j] = bit_value;
+        end
+      end
+    end
+  endgenerate
+
+  // granted queue of each bank
+  generate
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_pick
+      reg vld;
+      reg [CM_W-1:0] link;
+      reg [CLASS_W-1:0] cls;
+      reg [SLICE_W-1:0] idx;
+      reg [MODULES-1:0] oms;
+      reg is_free;
+      reg stall;
+      reg [CLASS_W-1:0] stall_class;
+      reg [SLICE_W-1:0] stall_idx_sel;
+      reg [CLASSES-1:0] fwait;
+      reg found;
+      reg urgent_pass;
+      integer cls_i;
+      integer link_i;
+      integer lv2;
+      integer c;
+      integer k;
+      always @* begin
+        vld = 1'b0;
+        link = {CM_W{1'b0}};
+        cls = {CLASS_W{1'b0}};
+        idx = {SLICE_W{1'b0}};
+        oms = {MODULES{1'b0}};
+        is_free = 1'b0;
+        found = 1'b0;
+        urgent_pass = 1'b0;
+        for (lv2 = 0; lv2 < LEVELS; lv2 = lv2 + 1) begin
+          for (k = 0; k < CENTERS; k = k + 1) begin
+            if (link_gnt[lv2*CELLS+a*CENTERS+k]) begin
+              vld  = 1'b1;
+              link = k[CM_W-1:0];
+              for (c = 0; c < CLASSES; c = c + 1) begin
+                if ((lv2 < LEVEL_PIN1) == (c == 0))
+                  urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
+              end
+              for (c = 0; c < CLASSES; c = c + 1) begin
+                if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
+                  if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
+                    if (free_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                      found = 1'b1;
+                      cls = c[CLASS_W-1:0];
+                      is_free = 1'b1;
+                    end
+                  end else if (urgent_pass) begin
+                    if (urgent_link_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                      found = 1'b1;
+                      cls = c[CLASS_W-1:0];
+                      is_free = 1'b1;
+                    end
+                  end else if (pin_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                    found = 1'b1;
+                    cls = c[CLASS_W-1:0];
+                    is_free = 1'b0;
+                  end
+                end
+              end
+            end
+          end
+        end
+        cls_i  = {{(32 - CLASS_W) {1'b0}}, cls};
+        link_i = {{(32 - CM_W) {1'b0}}, link};
+        if (is_free) begin
+          idx = free_idx[(a*CLASSES+cls_i)*SLICE_W+:SLICE_W];
+          oms = free_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
+        end else begin
+          idx = pin_idx[((a*CLASSES+cls_i)*CENTERS+link_i)*SLICE_W+:SLICE_W];
+          oms = pin_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
+        end
+
+        // stalled queue, highest class first
+        stall = 1'b0;
+        stall_class = {CLASS_W{1'b0}};
+        stall_idx_sel = {SLICE_W{1'b0}};
+        for (c = CLASSES - 1; c >= 0; c = c - 1) begin
+          if (stall_vld[a*CLASSES+c]) begin
+            stall = !vld;
+            stall_class = c[CLASS_W-1:0];
+            stall_idx_sel = stall_idx[(a*CLASSES+c)*SLICE_W+:SLICE_W];
+          end
+        end
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          fwait[c] = (|free_ok_reg[(a*CLASSES+c)*CENTERS+:CENTERS] || urgent_reg[a*CLASSES+c])
+              && !(vld && is_free && cls_i == c);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          gnt_vld_reg[a] <= 1'b0;
+        end else if (load_c) begin
+          gnt_vld_reg[a] <= vld;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load_c) begin
+          gnt_link_reg[a*CM_W+:CM_W] <= link;
+          gnt_class_reg[a*CLASS_W+:CLASS_W] <= cls;
+          gnt_idx_reg[a*SLICE_W+:SLICE_W] <= idx;
+          gnt_oms_reg[a*MODULES+:MODULES] <= oms;
+          gnt_free_reg[a] <= is_free;
+          stall_reg[a] <= stall;
+          stall_class_reg[a*CLASS_W+:CLASS_W] <= stall_class;
+          stall_idx_reg[a*SLICE_W+:SLICE_W] <= stall_idx_sel;
+          fwait_reg[a*CLASSES+:CLASSES] <= fwait;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (load_c) idle_reg <= |(cols_c & enable);
+  end
+
+  // a link serving pinned queues of two banks, and the queue that lost it
+  generate
+    for (j = 0; j < CENTERS; j = j + 1) begin : g_share
+      reg [MOD_PORTS-1:0] asking;
+      reg loser_found;
+      reg [IN_W-1:0] loser;
+      reg [CLASS_W-1:0] loser_class;
+      reg [SLICE_W-1:0] loser_idx;
+      reg class_found;
+      integer sa;
+      integer sc;
+      always @* begin
+        loser_found = 1'b0;
+        loser = {IN_W{1'b0}};
+        loser_class = {CLASS_W{1'b0}};
+        loser_idx = {SLICE_W{1'b0}};
+        for (sa = 0; sa < MOD_PORTS; sa = sa + 1) begin
+          asking[sa]  = 1'b0;
+          class_found = 1'b0;
+          for (sc = 0; sc < CLASSES; sc = sc + 1) begin
+            if (pin_ok_reg[(sa*CLASSES+sc)*CENTERS+j] && !urgent_reg[sa*CLASSES+sc]) begin
+              asking[sa] = 1'b1;
+              if (!loser_found && !class_found && !link_gnt_any(link_gnt, sa, j)) begin
+                class_found = 1'b1;
+                loser_class = sc[CLASS_W-1:0];
+                loser_idx   = pin_idx[((sa*CLASSES+sc)*CENTERS+j)*SLICE_W+:SLICE_W];
+              end
+            end
+          end
+          if (class_found && !loser_found) begin
+            loser_found = 1'b1;
+            loser = sa[IN_W-1:0];
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          share_reg[j] <= 1'b0;
+        end else if (load_c) begin
+          share_reg[j] <= loser_found && |(asking & (asking - 1'b1));
+        end
+      end
+
+      always @(posedge clk) begin
+        if (load_c) begin
+          share_bank_reg[j*IN_W+:IN_W] <= loser;
+          share_class_reg[j*CLASS_W+:CLASS_W] <= loser_class;
+          share_idx_reg[j*SLICE_W+:SLICE_W] <= loser_idx;
+        end
+      end
+    end
+  endgenerate
+
+  function automatic link_gnt_any;
+    input [LEVELS*CELLS-1:0] grants;
+    input integer bank;
+    input integer cm;
+    integer x;
+    begin
+      link_gnt_any = 1'b0;
+      for (x = 0; x < LEVELS; x = x + 1)
+      link_gnt_any = link_gnt_any | grants[x*CELLS+bank*CENTERS+cm];
+    end
+  endfunction
+
+  function automatic [CENTERS-1:0] to_rank;
+    input [CENTERS-1:0] links;
+    input [CENTERS*CENTERS-1:0] order;
+    integer x;
+    integer y;
+    begin
+      to_rank = {CENTERS{1'b0}};
+      for (x = 0; x < CENTERS; x = x + 1) begin
+        for (y = 0; y < CENTERS; y = y + 1) begin
+          if (links[x] && order[x*CENTERS+y]) to_rank[y] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [CENTERS-1:0] from_rank;
+    input [CENTERS-1:0] ranks;
+    input [CENTERS*CENTERS-1:0] order;
+    integer x;
+    integer y;
+    begin
+      from_rank = {CENTERS{1'b0}};
+      for (x = 0; x < CENTERS; x = x + 1) begin
+        for (y = 0; y < CENTERS; y = y + 1) begin
+          if (ranks[y] && order[x*CENTERS+y]) from_rank[x] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+endmodule

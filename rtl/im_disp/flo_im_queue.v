@@ -1,0 +1,194 @@
+module flo_im_queue #(
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
+) (
+    input  wire                                                             clk,
+    input  wire                                                             rst,
+    input  wire [                                            MOD_PORTS-1:0] enq_vld,
+    input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] enq_queue,
+    input  wire [                                    MOD_PORTS*MODULES-1:0] enq_omset,
+    input  wire [                                            MOD_PORTS-1:0] take_vld,
+    input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] take_queue,
+    input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] take_link,
+    input  wire [                                            MOD_PORTS-1:0] hold_vld,
+    input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
+    input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
+    input  wire [                                   CENTERS*MODULES*12-1:0] ret_payload,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_nonempty,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_two,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_avoid,
+    output wire [MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
+    output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_omset,
+    output wire                                                             fatal
+);
+
+  `include "flo_defs.vh"
+
+  localparam COUNT_W = $clog2(IM_CLASS_SHARE + 3);
+  localparam INFLIGHT_W = $clog2(MODULES * (CM_CLASS_SHARE + 2) + 1);
+  localparam integer COUNT_MAX_INT = IM_CLASS_SHARE + 1;
+  localparam [COUNT_W-1:0] COUNT_MAX = COUNT_MAX_INT[COUNT_W-1:0];
+  localparam ENTRIES = CENTERS * MODULES;
+  localparam UC_HOT = MOD_PORTS * MOD_PORTS * CLASSES;
+  localparam MC_HOT = MOD_PORTS * CLASSES;
+  localparam OMSET_DEPTH = IM_CLASS_SHARE + 1;
+  localparam integer UC_INT = UC_QUEUES;
+  localparam [QUEUE_W-1:0] UC_BASE = UC_INT[QUEUE_W-1:0];
+
+  // return decode, one-hot per entry over (input, port in the output module, class)
+  wire [ENTRIES*UC_HOT-1:0] uc_hot;
+  wire [ENTRIES*MC_HOT-1:0] mc_hot;
+
+  genvar e;
+  generate
+    for (e = 0; e < ENTRIES; e = e + 1) begin : g_entry
+      localparam integer OM = e % MODULES;
+      wire [RET_CI_W-1:0] payload = ret_payload[e*RET_CI_W+:RET_CI_W];
+      wire mc = payload[RET_CI_MC_BIT];
+      wire [CLASS_W-1:0] cls = payload[RET_CI_CLASS_LSB+:CLASS_W];
+      wire [IN_W-1:0] src = payload[RET_CI_SRC_IN_LSB+:IN_W];
+      localparam integer BASE_INT = OM * MOD_PORTS;
+      localparam [RET_CI_MC_BIT-1:0] BASE = BASE_INT[RET_CI_MC_BIT-1:0];
+      wire [RET_CI_MC_BIT-1:0] port = payload[RET_CI_DEST_LSB+:RET_CI_MC_BIT] - BASE;
+      wire [31:0] uc_shift = ({{(32 - IN_W) {1'b0}}, src} * MOD_PORTS
+          + {{(32 - RET_CI_MC_BIT) {1'b0}}, port}) * CLASSES + {{(32 - CLASS_W) {1'b0}}, cls};
+      wire [31:0] mc_shift = {{(32 - IN_W) {1'b0}}, src} * CLASSES + {{(32 - CLASS_W) {1'b0}}, cls};
+      wire [UC_HOT-1:0] one_uc = {{(UC_HOT - 1) {1'b0}}, 1'b1};
+      wire [MC_HOT-1:0] one_mc = {{(MC_HOT - 1) {1'b0}}, 1'b1};
+      assign uc_hot[e*UC_HOT+:UC_HOT] = (ret_vld[e] && !mc) ? one_uc << uc_shift : {UC_HOT{1'b0}};
+      assign mc_hot[e*MC_HOT+:MC_HOT] = (ret_vld[e] && mc) ? one_mc << mc_shift : {MC_HOT{1'b0}};
+    end
+  endgenerate
+
+  wire [MOD_PORTS*QUEUES-1:0] fault;
+
+  genvar a;
+  genvar q;
+  genvar j;
+  generate
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
+      wire [QUEUE_W-1:0] eq = enq_queue[a*QUEUE_W+:QUEUE_W];
+      wire [QUEUE_W-1:0] tq = take_queue[a*QUEUE_W+:QUEUE_W];
+      wire [QUEUE_W-1:0] hq = hold_queue[a*QUEUE_W+:QUEUE_W];
+      wire [CM_W-1:0] tl = take_link[a*CM_W+:CM_W];
+      wire [INFLIGHT_W-1:0] copies;
+      wire [CLASS_W-1:0] take_class = tq[CLASS_W-1:0];
+
+      // head cell member modules of each multicast queue
+      genvar p;
+      wire [CLASSES*MODULES-1:0] heads;
+      for (p = 0; p < CLASSES; p = p + 1) begin : g_omset
+        wire empty_unused;
+        wire full_unused;
+        wire [$clog2(OMSET_DEPTH+1)-1:0] count_unused;
+        localparam integer MC_INT = UC_QUEUES + p;
+        localparam [QUEUE_W-1:0] MC_QUEUE = MC_INT[QUEUE_W-1:0];
+        flo_fifo #(
+            .WIDTH(MODULES),
+            .DEPTH(OMSET_DEPTH)
+        ) u_omset (
+            .clk      (clk),
+            .rst      (rst),
+            .push     (enq_vld[a] && eq == MC_QUEUE),
+            .push_data(enq_omset[a*MODULES+:MODULES]),
+            .pop      (take_vld[a] && tq == MC_QUEUE),
+            .pop_data (heads[p*MODULES+:MODULES]),
+            .empty    (empty_unused),
+            .full     (full_unused),
+            .count    (count_unused)
+        );
+      end
+      assign mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES] = heads;
+      assign copies = (tq >= UC_BASE) ? count_ones(heads[take_class*MODULES+:MODULES]) : 1;
+
+      for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
+        localparam integer CLS = q % CLASSES;
+        localparam integer DEST = q / CLASSES;
+        localparam MC = (q >= UC_QUEUES);
+        localparam integer OM = DEST / MOD_PORTS;
+        localparam integer PORT = DEST % MOD_PORTS;
+        localparam integer IDX = a * QUEUES + q;
+
+        reg [COUNT_W-1:0] count_reg;
+        reg [COUNT_W-1:0] count_next;
+        reg [INFLIGHT_W-1:0] inflight_reg;
+        reg [INFLIGHT_W-1:0] inflight_next;
+        reg [CM_W-1:0] pin_reg;
+        reg held_reg;
+        reg avoid_reg;
+        reg [INFLIGHT_W-1:0] returned;
+        wire enq = enq_vld[a] && eq == q;
+        wire take = take_vld[a] && tq == q;
+        wire hold = hold_vld[a] && hq == q;
+        integer k;
+        integer o;
+
+        always @* begin
+          returned = {INFLIGHT_W{1'b0}};
+          for (k = 0; k < CENTERS; k = k + 1) begin
+            if (MC) begin
+              for (o = 0; o < MODULES; o = o + 1) begin
+                returned = returned + mc_hot[(k*MODULES+o)*MC_HOT+a*CLASSES+CLS];
+              end
+            end else begin
+              // only the pinned module returns for a unicast queue, one per slot
+              returned[0] = returned[0] | uc_hot[(k*MODULES+OM)*UC_HOT+(a*MOD_PORTS+PORT)*CLASSES+CLS];
+            end
+          end
+          count_next = count_reg + enq - take;
+          inflight_next = inflight_reg + (take ? copies : {INFLIGHT_W{1'b0}}) - returned;
+        end
+
+        assign fault[IDX] = (enq && !take && count_reg == COUNT_MAX)
+            || (take && !enq && count_reg == 0)
+            || (inflight_reg + (take ? copies : {INFLIGHT_W{1'b0}}) < returned)
+            || (take && inflight_reg != 0 && pin_reg != tl);
+
+        always @(posedge clk) begin
+          if (rst) begin
+            count_reg <= {COUNT_W{1'b0}};
+            inflight_reg <= {INFLIGHT_W{1'b0}};
+            pin_reg <= {CM_W{1'b0}};
+            held_reg <= 1'b0;
+            avoid_reg <= 1'b0;
+          end else begin
+            count_reg <= count_next;
+            inflight_reg <= inflight_next;
+            if (take) pin_reg <= tl;
+            held_reg <= (held_reg || hold) && inflight_next != 0;
+            // a grant read ahead before the hold may still use the old
+            // module, so only a move clears the mark
+            if (take && tl != pin_reg) avoid_reg <= 1'b0;
+            else if (hold) avoid_reg <= 1'b1;
+          end
+        end
+
+        assign q_nonempty[IDX] = count_reg != 0;
+        assign q_two[IDX] = count_reg > 1;
+        assign q_free[IDX] = inflight_reg == 0;
+        assign q_held[IDX] = held_reg;
+        assign q_avoid[IDX] = avoid_reg;
+        for (j = 0; j < CENTERS; j = j + 1) begin : g_pin
+          assign q_pin[IDX*CENTERS+j] = pin_reg == j;
+        end
+
+      end
+    end
+  endgenerate
+
+  assign fatal = |fault;
+
+  function automatic [INFLIGHT_W-1:0] count_ones;
+    input [MODULES-1:0] bits;
+    integer i;
+    begin
+      count_ones = {INFLIGHT_W{1'b0}};
+      for (i = 0; i < MODULES; i = i + 1) count_ones = count_ones + bits[i];
+    end
+  endfunction
+
+endmodule
