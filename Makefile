@@ -7,12 +7,13 @@ PYTHON ?= python3
 INCDIR := rtl/include
 
 include tools/flo.mk
+include tools/flow.mk
 
 TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-units lint-top test test-long elab model mutants mutants-draw synth pnr clean
+.PHONY: all ci lint lint-top test test-long elab model mutants mutants-draw clean
 
 all: ci
 

@@ -1,0 +1,682 @@
+module flo_top #(
+    parameter MOD_PORTS    = 8,
+    parameter CENTERS      = 8,
+    parameter MODULES      = 8,
+    parameter CLASSES      = 4,
+    parameter GROUPS       = 1024,
+    parameter UPSTREAM_LAG = 2
+) (
+    input  wire                                                clk,
+    input  wire                                                rst,
+    input  wire [                         MOD_PORTS*MODULES-1:0] s_axis_tvalid,
+    output wire [                         MOD_PORTS*MODULES-1:0] s_axis_tready,
+    input  wire [                     MOD_PORTS*MODULES*512-1:0] s_axis_tdata,
+    input  wire [                         MOD_PORTS*MODULES-1:0] s_axis_tlast,
+    output wire [MOD_PORTS*MODULES*MOD_PORTS*MODULES*CLASSES-1:0] avail_uc,
+    output wire [                 MOD_PORTS*MODULES*CLASSES-1:0] avail_mc,
+    output wire [                 MOD_PORTS*MODULES*CLASSES-1:0] avail_pool,
+    output wire [                         MOD_PORTS*MODULES-1:0] m_axis_tvalid,
+    input  wire [                         MOD_PORTS*MODULES-1:0] m_axis_tready,
+    output wire [                     MOD_PORTS*MODULES*512-1:0] m_axis_tdata,
+    output wire [                         MOD_PORTS*MODULES-1:0] m_axis_tlast,
+    input  wire [                 MOD_PORTS*MODULES*CLASSES-1:0] pause,
+    input  wire                                                s_apb_psel,
+    input  wire                                                s_apb_penable,
+    input  wire                                                s_apb_pwrite,
+    input  wire [                                          15:0] s_apb_paddr,
+    input  wire [                                          31:0] s_apb_pwdata,
+    input  wire [                                           3:0] s_apb_pstrb,
+    input  wire [                                           2:0] s_apb_pprot,
+    output wire [                                          31:0] s_apb_prdata,
+    output wire                                                s_apb_pready,
+    output wire                                                s_apb_pslverr,
+    output wire                                                irq
+);
+
+  `include "flo_defs.vh"
+
+  localparam GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam LEN_W = HDR_LEN_W;
+  localparam OUT_QUEUES = MOD_PORTS * CLASSES;
+
+  // error sources: ingress ports, im banks, cm outputs (data and control), om links and ports
+  localparam SRC_INGRESS = 0;
+  localparam SRC_IM = SRC_INGRESS + PORTS;
+  localparam SRC_CM_DATA = SRC_IM + PORTS;
+  localparam SRC_CM_CTL = SRC_CM_DATA + CENTERS * MODULES;
+  localparam SRC_OM_LINK = SRC_CM_CTL + CENTERS * MODULES;
+  localparam SRC_OM_PORT = SRC_OM_LINK + MODULES * CENTERS;
+  localparam ERR_SOURCES = SRC_OM_PORT + PORTS;
+  localparam ERR_CAUSE_W = 4;
+  localparam ERR_PORT_W = 6;
+  localparam ERR_CLASS_W = 2;
+  localparam FATAL_W = 3;
+
+  localparam [ERR_CAUSE_W-1:0] CAUSE_HEADER = 4'd1;
+  localparam [ERR_CAUSE_W-1:0] CAUSE_FRAME = 4'd2;
+  localparam [ERR_CAUSE_W-1:0] CAUSE_ROOM = 4'd3;
+  localparam [ERR_CAUSE_W-1:0] CAUSE_SINGLE = 4'd4;
+  localparam [ERR_CAUSE_W-1:0] CAUSE_DOUBLE = 4'd5;
+
+  // registers
+  wire [                 CAP_W-1:0] im_loc_cap;
+  wire [         CLASSES*CAP_W-1:0] im_class_cap;
+  wire [                 CAP_W-1:0] cm_loc_cap;
+  wire [         CLASSES*CAP_W-1:0] cm_class_cap;
+  wire [                 CAP_W-1:0] om_loc_cap;
+  wire [         CLASSES*CAP_W-1:0] om_class_cap;
+  wire [     CLASSES*QUANTUM_W-1:0] quantum;
+  wire [               CENTERS-1:0] fence_req;
+  wire [               CENTERS-1:0] fence_status;
+  wire [               CENTERS-1:0] draining;
+  wire [               CENTERS-1:0] cm_enable;
+  wire [       MODULES*CENTERS-1:0] cm_idle;
+  wire [                 PORTS-1:0] flush_req;
+  wire [                 PORTS-1:0] flush_empty;
+  wire                              commit_vld;
+  wire [               GROUP_W-1:0] commit_index;
+  wire [                 PORTS-1:0] commit_map;
+  wire                              commit_invalidate;
+  wire                              auto_fence;
+  wire                              stats_rd_en;
+  wire                              stats_wr_en;
+  wire [                      11:0] stats_addr;
+  wire [           ERR_SOURCES-1:0] err_vld;
+  wire [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
+  wire [ ERR_SOURCES*ERR_PORT_W-1:0] err_port;
+  wire [ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
+  wire [               MODULES-1:0] im_fatal_ctl;
+  wire [               MODULES-1:0] im_fatal_range;
+  wire [               MODULES-1:0] disp_fatal_range;
+  wire [               CENTERS-1:0] cm_fatal_ctl;
+  wire [               CENTERS-1:0] cm_fatal_range;
+  wire [               MODULES-1:0] om_fatal_ctl;
+  wire [               MODULES-1:0] om_fatal_range;
+  wire [               MODULES-1:0] om_fatal_tag;
+  wire [               FATAL_W-1:0] fatal;
+
+  // statistics events, per global port
+  wire [                 PORTS-1:0] in_hdr_err;
+  wire [                 PORTS-1:0] in_frm_err;
+  wire [                 PORTS-1:0] in_room_drop;
+  wire [                 PORTS-1:0] in_cell;
+  wire [         PORTS*CLASS_W-1:0] in_class;
+  wire [                 PORTS-1:0] out_cell;
+  wire [         PORTS*CLASS_W-1:0] out_class;
+  wire [         PORTS*STAMP_W-1:0] out_latency;
+  wire [                 PORTS-1:0] out_poison;
+  wire [         PORTS*CLASS_W-1:0] out_poison_class;
+  wire [                 PORTS-1:0] out_flush;
+  wire [         PORTS*CLASS_W-1:0] out_flush_class;
+  wire [                 PORTS-1:0] ecc_single_vld;
+  wire [         PORTS*CLASS_W-1:0] ecc_single_class;
+  wire [                 PORTS-1:0] ecc_double_vld;
+  wire [         PORTS*CLASS_W-1:0] ecc_double_class;
+  wire [                      31:0] stats_rd_data;
+
+  // input side links, index b*CENTERS + j
+  wire [       MODULES*CENTERS-1:0] im_link_vld;
+  wire [       MODULES*CENTERS-1:0] im_link_sop;
+  wire [MODULES*CENTERS*LINK_BITS-1:0] im_link_data;
+  wire [MODULES*CENTERS*CTL_CODE_BITS-1:0] im_link_ctl;
+
+  // center side links, index j*MODULES + b (in) and j*MODULES + o (out)
+  wire [       CENTERS*MODULES-1:0] cm_in_vld;
+  wire [       CENTERS*MODULES-1:0] cm_in_sop;
+  wire [CENTERS*MODULES*LINK_BITS-1:0] cm_in_data;
+  wire [CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_in_ctl;
+  wire [       CENTERS*MODULES-1:0] cm_out_vld;
+  wire [       CENTERS*MODULES-1:0] cm_out_sop;
+  wire [CENTERS*MODULES*LINK_BITS-1:0] cm_out_data;
+  wire [CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_out_ctl;
+
+  // output side links, index o*CENTERS + j
+  wire [       MODULES*CENTERS-1:0] om_in_vld;
+  wire [       MODULES*CENTERS-1:0] om_in_sop;
+  wire [MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
+  wire [MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
+
+  // returns
+  wire [       CENTERS*MODULES-1:0] cm_ret_vld;
+  wire [ CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
+  wire [CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
+  wire [MODULES*CENTERS*MODULES-1:0] im_ret_vld;
+  wire [MODULES*CENTERS*MODULES*RET_CI_W-1:0] im_ret_payload;
+  wire [                 PORTS-1:0] om_ret_vld;
+  wire [          PORTS*CM_W-1:0] om_ret_dst;
+  wire [      PORTS*RET_OC_W-1:0] om_ret_payload;
+  wire [ CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_vld;
+  wire [CENTERS*MODULES*MOD_PORTS*RET_OC_W-1:0] cm_oret_payload;
+
+  // link transpose
+  genvar side_a;
+  genvar side_b;
+  generate
+    for (side_a = 0; side_a < MODULES; side_a = side_a + 1) begin : g_row
+      for (side_b = 0; side_b < CENTERS; side_b = side_b + 1) begin : g_col
+        assign cm_in_vld[side_b*MODULES+side_a] = im_link_vld[side_a*CENTERS+side_b];
+        assign cm_in_sop[side_b*MODULES+side_a] = im_link_sop[side_a*CENTERS+side_b];
+        assign cm_in_data[(side_b*MODULES+side_a)*LINK_BITS+:LINK_BITS] =
+            im_link_data[(side_a*CENTERS+side_b)*LINK_BITS+:LINK_BITS];
+        assign cm_in_ctl[(side_b*MODULES+side_a)*CTL_CODE_BITS+:CTL_CODE_BITS] =
+            im_link_ctl[(side_a*CENTERS+side_b)*CTL_CODE_BITS+:CTL_CODE_BITS];
+        assign om_in_vld[side_a*CENTERS+side_b] = cm_out_vld[side_b*MODULES+side_a];
+        assign om_in_sop[side_a*CENTERS+side_b] = cm_out_sop[side_b*MODULES+side_a];
+        assign om_in_data[(side_a*CENTERS+side_b)*LINK_BITS+:LINK_BITS] =
+            cm_out_data[(side_b*MODULES+side_a)*LINK_BITS+:LINK_BITS];
+        assign om_in_ctl[(side_a*CENTERS+side_b)*CTL_CODE_BITS+:CTL_CODE_BITS] =
+            cm_out_ctl[(side_b*MODULES+side_a)*CTL_CODE_BITS+:CTL_CODE_BITS];
+      end
+    end
+  endgenerate
+
+  // input modules
+  genvar im;
+  generate
+    for (im = 0; im < MODULES; im = im + 1) begin : g_im
+      wire [               MOD_PORTS-1:0] adm_vld;
+      wire [       MOD_PORTS*QUEUE_W-1:0] adm_queue;
+      wire [               MOD_PORTS-1:0] adm_ok;
+      wire [               MOD_PORTS-1:0] cell_vld;
+      wire [               MOD_PORTS-1:0] cell_keep;
+      wire [MOD_PORTS*CELL_CODE_BITS-1:0] cell_data;
+      wire [ MOD_PORTS*CTL_CODE_BITS-1:0] cell_ctl;
+      wire [               MOD_PORTS-1:0] enq_vld;
+      wire [       MOD_PORTS*QUEUE_W-1:0] enq_queue;
+      wire [       MOD_PORTS*MODULES-1:0] enq_omset;
+      wire [               MOD_PORTS-1:0] gnt_vld;
+      wire [       MOD_PORTS*QUEUE_W-1:0] gnt_queue;
+      wire [          MOD_PORTS*CM_W-1:0] gnt_link;
+      wire [               MOD_PORTS-1:0] evt_hdr_err;
+      wire [               MOD_PORTS-1:0] evt_frm_err;
+      wire [               MOD_PORTS-1:0] evt_room_drop;
+      wire [               MOD_PORTS-1:0] evt_cell_in;
+      wire [       MOD_PORTS*CLASS_W-1:0] evt_class;
+      wire [               MOD_PORTS-1:0] ecc_sbe_vld;
+      wire [               MOD_PORTS-1:0] ecc_dbe_vld;
+      wire [        MOD_PORTS*PORT_W-1:0] ecc_port;
+      wire [       MOD_PORTS*CLASS_W-1:0] ecc_class;
+
+      flo_ingress #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES),
+          .GROUPS      (GROUPS),
+          .MODULE_INDEX(im)
+      ) u_ingress (
+          .clk              (clk),
+          .rst              (rst),
+          .s_axis_tvalid    (s_axis_tvalid[im*MOD_PORTS+:MOD_PORTS]),
+          .s_axis_tready    (s_axis_tready[im*MOD_PORTS+:MOD_PORTS]),
+          .s_axis_tdata     (s_axis_tdata[im*MOD_PORTS*BEAT_BITS+:MOD_PORTS*BEAT_BITS]),
+          .s_axis_tlast     (s_axis_tlast[im*MOD_PORTS+:MOD_PORTS]),
+          .commit_vld       (commit_vld),
+          .commit_index     (commit_index),
+          .commit_map       (commit_map),
+          .commit_invalidate(commit_invalidate),
+          .adm_vld          (adm_vld),
+          .adm_queue        (adm_queue),
+          .adm_ok           (adm_ok),
+          .cell_vld         (cell_vld),
+          .cell_keep        (cell_keep),
+          .cell_data        (cell_data),
+          .cell_ctl         (cell_ctl),
+          .evt_hdr_err      (evt_hdr_err),
+          .evt_frm_err      (evt_frm_err),
+          .evt_room_drop    (evt_room_drop),
+          .evt_cell_in      (evt_cell_in),
+          .evt_class        (evt_class)
+      );
+
+      assign in_hdr_err[im*MOD_PORTS+:MOD_PORTS] = evt_hdr_err;
+      assign in_frm_err[im*MOD_PORTS+:MOD_PORTS] = evt_frm_err;
+      assign in_room_drop[im*MOD_PORTS+:MOD_PORTS] = evt_room_drop;
+      assign in_cell[im*MOD_PORTS+:MOD_PORTS] = evt_cell_in;
+      assign in_class[im*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = evt_class;
+
+      flo_im_buf #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES),
+          .UPSTREAM_LAG(UPSTREAM_LAG),
+          .MODULE_INDEX(im)
+      ) u_im_buf (
+          .clk        (clk),
+          .rst        (rst),
+          .loc_cap    (im_loc_cap),
+          .class_cap  (im_class_cap),
+          .adm_vld    (adm_vld),
+          .adm_queue  (adm_queue),
+          .adm_ok     (adm_ok),
+          .cell_vld   (cell_vld),
+          .cell_keep  (cell_keep),
+          .cell_data  (cell_data),
+          .cell_ctl   (cell_ctl),
+          .avail_uc   (avail_uc[im*MOD_PORTS*UC_QUEUES+:MOD_PORTS*UC_QUEUES]),
+          .avail_mc   (avail_mc[im*MOD_PORTS*CLASSES+:MOD_PORTS*CLASSES]),
+          .avail_pool (avail_pool[im*MOD_PORTS*CLASSES+:MOD_PORTS*CLASSES]),
+          .enq_vld    (enq_vld),
+          .enq_queue  (enq_queue),
+          .enq_omset  (enq_omset),
+          .gnt_vld    (gnt_vld),
+          .gnt_queue  (gnt_queue),
+          .gnt_link   (gnt_link),
+          .link_vld   (im_link_vld[im*CENTERS+:CENTERS]),
+          .link_sop   (im_link_sop[im*CENTERS+:CENTERS]),
+          .link_data  (im_link_data[im*CENTERS*LINK_BITS+:CENTERS*LINK_BITS]),
+          .link_ctl   (im_link_ctl[im*CENTERS*CTL_CODE_BITS+:CENTERS*CTL_CODE_BITS]),
+          .ecc_sbe_vld(ecc_sbe_vld),
+          .ecc_dbe_vld(ecc_dbe_vld),
+          .ecc_port   (ecc_port),
+          .ecc_class  (ecc_class),
+          .fatal_ctl  (im_fatal_ctl[im]),
+          .fatal_range(im_fatal_range[im])
+      );
+
+      flo_im_disp #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES),
+          .MODULE_ID   (im)
+      ) u_im_disp (
+          .clk         (clk),
+          .rst         (rst),
+          .enq_vld     (enq_vld),
+          .enq_queue   (enq_queue),
+          .enq_omset   (enq_omset),
+          .gnt_vld     (gnt_vld),
+          .gnt_queue   (gnt_queue),
+          .gnt_link    (gnt_link),
+          .ret_vld     (im_ret_vld[im*CENTERS*MODULES+:CENTERS*MODULES]),
+          .ret_payload (im_ret_payload[im*CENTERS*MODULES*RET_CI_W+:CENTERS*MODULES*RET_CI_W]),
+          .cm_loc_cap  (cm_loc_cap),
+          .cm_class_cap(cm_class_cap),
+          .cm_enable   (cm_enable),
+          .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
+          .fatal       (disp_fatal_range[im])
+      );
+
+      // error records
+      genvar port;
+      for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_err
+        localparam integer GLOBAL = im * MOD_PORTS + port;
+        localparam integer IN_SOURCE = SRC_INGRESS + GLOBAL;
+        localparam integer IM_SOURCE = SRC_IM + GLOBAL;
+        assign err_vld[IN_SOURCE] = evt_hdr_err[port] | evt_frm_err[port] | evt_room_drop[port];
+        assign err_cause[IN_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
+            evt_frm_err[port] ? CAUSE_FRAME : (evt_hdr_err[port] ? CAUSE_HEADER : CAUSE_ROOM);
+        assign err_port[IN_SOURCE*ERR_PORT_W+:ERR_PORT_W] = GLOBAL[ERR_PORT_W-1:0];
+        assign err_class[IN_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, evt_class[port*CLASS_W+:CLASS_W]};
+        assign err_vld[IM_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
+        assign err_cause[IM_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
+            ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
+        assign err_port[IM_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
+            {{(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[port*PORT_W+:PORT_W]};
+        assign err_class[IM_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[port*CLASS_W+:CLASS_W]};
+      end
+    end
+  endgenerate
+
+  // center modules
+  genvar cm;
+  generate
+    for (cm = 0; cm < CENTERS; cm = cm + 1) begin : g_cm
+      wire [        MODULES-1:0] ecc_sbe_vld;
+      wire [        MODULES-1:0] ecc_dbe_vld;
+      wire [ MODULES*PORT_W-1:0] ecc_port;
+      wire [MODULES*CLASS_W-1:0] ecc_class;
+      wire [        MODULES-1:0] ctl_sbe_vld;
+      wire [ MODULES*PORT_W-1:0] ctl_sbe_port;
+      wire [MODULES*CLASS_W-1:0] ctl_sbe_class;
+
+      flo_cm #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES)
+      ) u_cm (
+          .clk          (clk),
+          .rst          (rst),
+          .s_link_vld   (cm_in_vld[cm*MODULES+:MODULES]),
+          .s_link_sop   (cm_in_sop[cm*MODULES+:MODULES]),
+          .s_link_data  (cm_in_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
+          .s_link_ctl   (cm_in_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
+          .m_link_vld   (cm_out_vld[cm*MODULES+:MODULES]),
+          .m_link_sop   (cm_out_sop[cm*MODULES+:MODULES]),
+          .m_link_data  (cm_out_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
+          .m_link_ctl   (cm_out_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
+          .m_ret_vld    (cm_ret_vld[cm*MODULES+:MODULES]),
+          .m_ret_dst    (cm_ret_dst[cm*MODULES*MOD_W+:MODULES*MOD_W]),
+          .m_ret_payload(cm_ret_payload[cm*MODULES*RET_CI_W+:MODULES*RET_CI_W]),
+          .s_ret_vld    (cm_oret_vld[cm*MODULES*MOD_PORTS+:MODULES*MOD_PORTS]),
+          .s_ret_payload(cm_oret_payload[cm*MODULES*MOD_PORTS*RET_OC_W+:MODULES*MOD_PORTS*RET_OC_W]),
+          .om_loc_cap   (om_loc_cap),
+          .om_class_cap (om_class_cap),
+          .ecc_sbe_vld  (ecc_sbe_vld),
+          .ecc_dbe_vld  (ecc_dbe_vld),
+          .ecc_port     (ecc_port),
+          .ecc_class    (ecc_class),
+          .ctl_sbe_vld  (ctl_sbe_vld),
+          .ctl_sbe_port (ctl_sbe_port),
+          .ctl_sbe_class(ctl_sbe_class),
+          .fatal_ctl    (cm_fatal_ctl[cm]),
+          .fatal_range  (cm_fatal_range[cm])
+      );
+
+      genvar lane;
+      for (lane = 0; lane < MODULES; lane = lane + 1) begin : g_err
+        localparam integer DATA_SOURCE = SRC_CM_DATA + cm * MODULES + lane;
+        localparam integer CTL_SOURCE = SRC_CM_CTL + cm * MODULES + lane;
+        assign err_vld[DATA_SOURCE] = ecc_sbe_vld[lane] | ecc_dbe_vld[lane];
+        assign err_cause[DATA_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
+            ecc_dbe_vld[lane] ? CAUSE_DOUBLE : CAUSE_SINGLE;
+        assign err_port[DATA_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
+            {{(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[lane*PORT_W+:PORT_W]};
+        assign err_class[DATA_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[lane*CLASS_W+:CLASS_W]};
+        assign err_vld[CTL_SOURCE] = ctl_sbe_vld[lane];
+        assign err_cause[CTL_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
+        assign err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
+            {{(ERR_PORT_W - PORT_W) {1'b0}}, ctl_sbe_port[lane*PORT_W+:PORT_W]};
+        assign err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ctl_sbe_class[lane*CLASS_W+:CLASS_W]};
+      end
+    end
+  endgenerate
+
+  // output modules
+  genvar om;
+  generate
+    for (om = 0; om < MODULES; om = om + 1) begin : g_om
+      wire [          OUT_QUEUES-1:0] head_vld;
+      wire [    OUT_QUEUES*LEN_W-1:0] head_len;
+      wire [           MOD_PORTS-1:0] deq_vld;
+      wire [   MOD_PORTS*CLASS_W-1:0] deq_class;
+      wire [           MOD_PORTS-1:0] deq_drop;
+      wire [           MOD_PORTS-1:0] rd_vld;
+      wire [ MOD_PORTS*CELL_BITS-1:0] rd_data;
+      wire [           MOD_PORTS-1:0] rd_poison;
+      wire [   MOD_PORTS*CLASS_W-1:0] rd_class;
+      wire [   MOD_PORTS*STAMP_W-1:0] rd_stamp;
+      wire [    MOD_PORTS*PORT_W-1:0] rd_src;
+      wire [     MOD_PORTS*LEN_W-1:0] rd_len;
+      wire [             CENTERS-1:0] link_sbe_vld;
+      wire [      CENTERS*PORT_W-1:0] link_sbe_src;
+      wire [     CENTERS*CLASS_W-1:0] link_sbe_class;
+      wire [           MOD_PORTS-1:0] ecc_sbe_vld;
+      wire [           MOD_PORTS-1:0] ecc_dbe_vld;
+      wire [           MOD_PORTS-1:0] cell_out_vld;
+      wire [   MOD_PORTS*CLASS_W-1:0] cell_out_class;
+      wire [   MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+      wire [           MOD_PORTS-1:0] poison_drop_vld;
+      wire [   MOD_PORTS*CLASS_W-1:0] poison_drop_class;
+      wire [           MOD_PORTS-1:0] flush_drop_vld;
+      wire [   MOD_PORTS*CLASS_W-1:0] flush_drop_class;
+
+      flo_om #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES),
+          .MODULE_INDEX(om)
+      ) u_om (
+          .clk               (clk),
+          .rst               (rst),
+          .s_link_vld        (om_in_vld[om*CENTERS+:CENTERS]),
+          .s_link_sop        (om_in_sop[om*CENTERS+:CENTERS]),
+          .s_link_data       (om_in_data[om*CENTERS*LINK_BITS+:CENTERS*LINK_BITS]),
+          .s_link_ctl        (om_in_ctl[om*CENTERS*CTL_CODE_BITS+:CENTERS*CTL_CODE_BITS]),
+          .head_vld          (head_vld),
+          .head_len          (head_len),
+          .deq_vld           (deq_vld),
+          .deq_class         (deq_class),
+          .deq_drop          (deq_drop),
+          .rd_vld            (rd_vld),
+          .rd_data           (rd_data),
+          .rd_poison         (rd_poison),
+          .rd_class          (rd_class),
+          .rd_stamp          (rd_stamp),
+          .rd_src            (rd_src),
+          .rd_len            (rd_len),
+          .m_ret_vld         (om_ret_vld[om*MOD_PORTS+:MOD_PORTS]),
+          .m_ret_dst         (om_ret_dst[om*MOD_PORTS*CM_W+:MOD_PORTS*CM_W]),
+          .m_ret_payload     (om_ret_payload[om*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
+          .link_sbe_vld      (link_sbe_vld),
+          .link_sbe_src      (link_sbe_src),
+          .link_sbe_class    (link_sbe_class),
+          .ecc_sbe_vld       (ecc_sbe_vld),
+          .ecc_dbe_vld       (ecc_dbe_vld),
+          .fatal_ctl_double  (om_fatal_ctl[om]),
+          .fatal_count_range (om_fatal_range[om]),
+          .fatal_tag_overflow(om_fatal_tag[om])
+      );
+
+      flo_egress #(
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
+      ) u_egress (
+          .clk              (clk),
+          .rst              (rst),
+          .head_vld         (head_vld),
+          .head_len         (head_len),
+          .deq_vld          (deq_vld),
+          .deq_class        (deq_class),
+          .deq_drop         (deq_drop),
+          .rd_vld           (rd_vld),
+          .rd_data          (rd_data),
+          .rd_poison        (rd_poison),
+          .rd_class         (rd_class),
+          .rd_stamp         (rd_stamp),
+          .pause            (pause[om*OUT_QUEUES+:OUT_QUEUES]),
+          .flush            (flush_req[om*MOD_PORTS+:MOD_PORTS]),
+          .quantum          (quantum),
+          .m_axis_tvalid    (m_axis_tvalid[om*MOD_PORTS+:MOD_PORTS]),
+          .m_axis_tready    (m_axis_tready[om*MOD_PORTS+:MOD_PORTS]),
+          .m_axis_tdata     (m_axis_tdata[om*MOD_PORTS*BEAT_BITS+:MOD_PORTS*BEAT_BITS]),
+          .m_axis_tlast     (m_axis_tlast[om*MOD_PORTS+:MOD_PORTS]),
+          .flush_empty      (flush_empty[om*MOD_PORTS+:MOD_PORTS]),
+          .cell_out_vld     (cell_out_vld),
+          .cell_out_class   (cell_out_class),
+          .cell_out_latency (cell_out_latency),
+          .poison_drop_vld  (poison_drop_vld),
+          .poison_drop_class(poison_drop_class),
+          .flush_drop_vld   (flush_drop_vld),
+          .flush_drop_class (flush_drop_class)
+      );
+
+      assign out_cell[om*MOD_PORTS+:MOD_PORTS] = cell_out_vld;
+      assign out_class[om*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = cell_out_class;
+      assign out_latency[om*MOD_PORTS*STAMP_W+:MOD_PORTS*STAMP_W] = cell_out_latency;
+      assign out_poison[om*MOD_PORTS+:MOD_PORTS] = poison_drop_vld;
+      assign out_poison_class[om*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = poison_drop_class;
+      assign out_flush[om*MOD_PORTS+:MOD_PORTS] = flush_drop_vld;
+      assign out_flush_class[om*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = flush_drop_class;
+
+      genvar lane;
+      for (lane = 0; lane < CENTERS; lane = lane + 1) begin : g_link_err
+        localparam integer LINK_SOURCE = SRC_OM_LINK + om * CENTERS + lane;
+        assign err_vld[LINK_SOURCE] = link_sbe_vld[lane];
+        assign err_cause[LINK_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
+        assign err_port[LINK_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
+            {{(ERR_PORT_W - PORT_W) {1'b0}}, link_sbe_src[lane*PORT_W+:PORT_W]};
+        assign err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, link_sbe_class[lane*CLASS_W+:CLASS_W]};
+      end
+
+      genvar port;
+      for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_port_err
+        localparam integer PORT_SOURCE = SRC_OM_PORT + om * MOD_PORTS + port;
+        assign err_vld[PORT_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
+        assign err_cause[PORT_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
+            ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
+        assign err_port[PORT_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
+            {{(ERR_PORT_W - PORT_W) {1'b0}}, rd_src[port*PORT_W+:PORT_W]};
+        assign err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
+            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, rd_class[port*CLASS_W+:CLASS_W]};
+      end
+    end
+  endgenerate
+
+  // return networks
+  flo_credit #(
+      .SOURCES  (CENTERS),
+      .ENTRIES  (MODULES),
+      .DESTS    (MODULES),
+      .PAYLOAD_W(RET_CI_W),
+      .LATENCY  (RET_LAT)
+  ) u_credit_cm_im (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ret_vld    (cm_ret_vld),
+      .s_ret_dst    (cm_ret_dst),
+      .s_ret_payload(cm_ret_payload),
+      .m_ret_vld    (im_ret_vld),
+      .m_ret_payload(im_ret_payload)
+  );
+
+  flo_credit #(
+      .SOURCES  (MODULES),
+      .ENTRIES  (MOD_PORTS),
+      .DESTS    (CENTERS),
+      .PAYLOAD_W(RET_OC_W),
+      .LATENCY  (RET_LAT)
+  ) u_credit_om_cm (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ret_vld    (om_ret_vld),
+      .s_ret_dst    (om_ret_dst),
+      .s_ret_payload(om_ret_payload),
+      .m_ret_vld    (cm_oret_vld),
+      .m_ret_payload(cm_oret_payload)
+  );
+
+  // fence
+  flo_fence #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_fence (
+      .clk         (clk),
+      .rst         (rst),
+      .fence_req   (fence_req),
+      .cm_idle     (cm_idle),
+      .cm_enable   (cm_enable),
+      .fence_status(fence_status),
+      .draining    (draining)
+  );
+
+  // fatal causes
+  assign fatal[0] = |{im_fatal_ctl, cm_fatal_ctl, om_fatal_ctl};
+  assign fatal[1] = |{im_fatal_range, disp_fatal_range, cm_fatal_range, om_fatal_range};
+  assign fatal[2] = |om_fatal_tag;
+
+  // registers
+  flo_regs #(
+      .MOD_PORTS  (MOD_PORTS),
+      .CENTERS    (CENTERS),
+      .MODULES    (MODULES),
+      .CLASSES    (CLASSES),
+      .GROUPS     (GROUPS),
+      .ERR_SOURCES(ERR_SOURCES)
+  ) u_regs (
+      .clk              (clk),
+      .rst              (rst),
+      .s_apb_psel       (s_apb_psel),
+      .s_apb_penable    (s_apb_penable),
+      .s_apb_pwrite     (s_apb_pwrite),
+      .s_apb_paddr      (s_apb_paddr),
+      .s_apb_pwdata     (s_apb_pwdata),
+      .s_apb_pstrb      (s_apb_pstrb),
+      .s_apb_pprot      (s_apb_pprot),
+      .s_apb_prdata     (s_apb_prdata),
+      .s_apb_pready     (s_apb_pready),
+      .s_apb_pslverr    (s_apb_pslverr),
+      .irq              (irq),
+      .auto_fence       (auto_fence),
+      .im_loc_cap       (im_loc_cap),
+      .im_class_cap     (im_class_cap),
+      .cm_loc_cap       (cm_loc_cap),
+      .cm_class_cap     (cm_class_cap),
+      .om_loc_cap       (om_loc_cap),
+      .om_class_cap     (om_class_cap),
+      .quantum          (quantum),
+      .fence_req        (fence_req),
+      .fence_status     (fence_status),
+      .draining         (draining),
+      .flush_req        (flush_req),
+      .flush_empty      (flush_empty),
+      .commit_vld       (commit_vld),
+      .commit_index     (commit_index),
+      .commit_map       (commit_map),
+      .commit_invalidate(commit_invalidate),
+      .err_vld          (err_vld),
+      .err_cause        (err_cause),
+      .err_port         (err_port),
+      .err_class        (err_class),
+      .fatal            (fatal),
+      .stats_rd_en      (stats_rd_en),
+      .stats_wr_en      (stats_wr_en),
+      .stats_addr       (stats_addr),
+      .stats_rd_data    (stats_rd_data)
+  );
+
+  // statistics
+  flo_ecc_merge #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES),
+      .SOURCES  (ERR_SOURCES),
+      .CAUSE_W  (ERR_CAUSE_W),
+      .FIELD_W  (ERR_PORT_W)
+  ) u_ecc_merge (
+      .err_vld         (err_vld),
+      .err_cause       (err_cause),
+      .err_port        (err_port),
+      .err_class       (err_class),
+      .ecc_single_vld  (ecc_single_vld),
+      .ecc_single_class(ecc_single_class),
+      .ecc_double_vld  (ecc_double_vld),
+      .ecc_double_class(ecc_double_class)
+  );
+
+  flo_stats #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_stats (
+      .clk              (clk),
+      .rst              (rst),
+      .cell_in_vld      (in_cell),
+      .cell_in_class    (in_class),
+      .cell_out_vld     (out_cell),
+      .cell_out_class   (out_class),
+      .cell_out_latency (out_latency),
+      .drop_room_vld    (in_room_drop),
+      .drop_room_class  (in_class),
+      .drop_poison_vld  (out_poison),
+      .drop_poison_class(out_poison_class),
+      .drop_flush_vld   (out_flush),
+      .drop_flush_class (out_flush_class),
+      .ecc_single_vld   (ecc_single_vld),
+      .ecc_single_class (ecc_single_class),
+      .ecc_double_vld   (ecc_double_vld),
+      .ecc_double_class (ecc_double_class),
+      .hdr_err_vld      (in_hdr_err),
+      .frame_err_vld    (in_frm_err),
+      .stats_rd_en      (stats_rd_en),
+      .stats_wr_en      (stats_wr_en),
+      .stats_addr       (stats_addr),
+      .stats_rd_data    (stats_rd_data)
+  );
+
+endmodule
