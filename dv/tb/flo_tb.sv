@@ -1,0 +1,909 @@
+module flo_tb #(
+    parameter int MOD_PORTS = 8,
+    parameter int CENTERS = 8,
+    parameter int MODULES = 8,
+    parameter int CLASSES = 4,
+    parameter int GROUPS = 1024,
+    parameter int UPSTREAM_LAG = 2
+);
+  import flo_tb_pkg::*;
+
+  `include "flo_defs.vh"
+
+  localparam int PAIRS = PORTS * CLASSES;
+  localparam int UC_BITS = PORTS * PORTS * CLASSES;
+  localparam int WATCHDOG = 20000;
+  localparam int ZERO_LOAD_LIMIT = 32;
+  localparam int LOADED_LIMIT = 96;
+  localparam int OWED_AGE = 64;
+
+  // register map
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_VERSION = 16'h0004;
+  localparam logic [15:0] REG_CONFIG = 16'h0008;
+  localparam logic [15:0] REG_GROUP_COUNT = 16'h000C;
+  localparam logic [15:0] REG_CTRL = 16'h0010;
+  localparam logic [15:0] REG_INT_RAW = 16'h0020;
+  localparam logic [15:0] REG_INT_ENABLE = 16'h0024;
+  localparam logic [15:0] REG_INT_STATUS = 16'h0028;
+  localparam logic [15:0] REG_ERR_LOG = 16'h0030;
+  localparam logic [15:0] REG_IM_LOC_CAP = 16'h0100;
+  localparam logic [15:0] REG_IM_CLASS_CAP = 16'h0110;
+  localparam logic [15:0] REG_CM_LOC_CAP = 16'h0120;
+  localparam logic [15:0] REG_OM_LOC_CAP = 16'h0140;
+  localparam logic [15:0] REG_QUANTUM = 16'h0180;
+  localparam logic [15:0] REG_FENCE_REQ = 16'h0200;
+  localparam logic [15:0] REG_FLUSH_EMPTY_LO = 16'h0218;
+  localparam logic [31:0] ID_VALUE = 32'h464C_5346;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // interrupt bits and error codes
+  localparam int INT_HDR_ERR = 0;
+  localparam int INT_FRAME_ERR = 1;
+  localparam int INT_ROOM_DROP = 2;
+  localparam int CODE_HEADER = 1;
+  localparam int CODE_FRAMING = 2;
+  localparam int CODE_ROOM = 3;
+
+  logic clk = 1'b0;
+  logic rst = 1'b1;
+  logic [PORTS-1:0] s_axis_tvalid = '0;
+  logic [PORTS-1:0] s_axis_tready;
+  logic [PORTS*BEAT_BITS-1:0] s_axis_tdata = '0;
+  logic [PORTS-1:0] s_axis_tlast = '0;
+  logic [UC_BITS-1:0] avail_uc;
+  logic [PAIRS-1:0] avail_mc;
+  logic [PAIRS-1:0] avail_pool;
+  logic [PORTS-1:0] m_axis_tvalid;
+  logic [PORTS-1:0] m_axis_tready = '0;
+  logic [PORTS*BEAT_BITS-1:0] m_axis_tdata;
+  logic [PORTS-1:0] m_axis_tlast;
+  logic [PAIRS-1:0] pause = '0;
+  logic s_apb_psel = 1'b0;
+  logic s_apb_penable = 1'b0;
+  logic s_apb_pwrite = 1'b0;
+  logic [15:0] s_apb_paddr = '0;
+  logic [31:0] s_apb_pwdata = '0;
+  logic [3:0] s_apb_pstrb = '0;
+  logic [2:0] s_apb_pprot = '0;
+  logic [31:0] s_apb_prdata;
+  logic s_apb_pready;
+  logic s_apb_pslverr;
+  logic irq;
+
+  flo_top #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS(CENTERS),
+      .MODULES(MODULES),
+      .CLASSES(CLASSES),
+      .GROUPS(GROUPS),
+      .UPSTREAM_LAG(UPSTREAM_LAG)
+  ) dut (
+      .clk(clk),
+      .rst(rst),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tlast(s_axis_tlast),
+      .avail_uc(avail_uc),
+      .avail_mc(avail_mc),
+      .avail_pool(avail_pool),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .pause(pause),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq)
+  );
+
+  import "DPI-C" function void flo_model_step(
+    input int cycle,
+    input bit rst,
+    input bit [PORTS-1:0] s_tready,
+    input bit [UC_BITS-1:0] avail_uc,
+    input bit [PAIRS-1:0] avail_mc,
+    input bit [PAIRS-1:0] avail_pool,
+    input bit [PORTS-1:0] m_tvalid,
+    input bit [PORTS-1:0] m_tlast,
+    input bit [PORTS-1:0] m_tready,
+    input bit [PORTS*BEAT_BITS-1:0] m_tdata,
+    input bit [PAIRS-1:0] pause,
+    output bit [PORTS-1:0] s_tvalid,
+    output bit [PORTS-1:0] s_tlast,
+    output bit [PORTS*BEAT_BITS-1:0] s_tdata
+  );
+
+  string test_name;
+  int seed;
+  int cycles;
+  int cycle;
+  bit rst_request = 1'b1;
+  bit failed;
+  string fail_reason;
+  flo_egress_tm tm;
+  flo_random rng;
+  longint progress_mark;
+  int idle_cycles;
+  int cycle_limit;
+  int window_low;
+  int window_high;
+
+  always #5 clk = ~clk;
+
+  // per-cycle driver: reset, egress model, then upstream model once the outputs have settled
+  initial begin
+    bit [MAX_PORTS-1:0] ready;
+    bit [MAX_PAIRS-1:0] pause_bits;
+    bit [PORTS-1:0] tvalid;
+    bit [PORTS-1:0] tlast;
+    bit [PORTS*BEAT_BITS-1:0] tdata;
+    longint mark;
+    longint owed_cells;
+    wait (tm != null);
+    forever begin
+      @(negedge clk);
+      rst = rst_request;
+      tm.next(cycle, ready, pause_bits);
+      m_axis_tready = ready[PORTS-1:0];
+      pause = pause_bits[PAIRS-1:0];
+      #1;
+      flo_model_step(cycle, rst, s_axis_tready, avail_uc, avail_mc, avail_pool, m_axis_tvalid,
+                     m_axis_tlast, m_axis_tready, m_axis_tdata, pause, tvalid, tlast, tdata);
+      s_axis_tvalid = tvalid;
+      s_axis_tlast = tlast;
+      s_axis_tdata = tdata;
+
+      // watchdog
+      mark = count(COUNT_ACCEPTED, 0) + count(COUNT_DELIVERED_TOTAL, 0);
+      if (mark != progress_mark || rst || owed() == 0) begin
+        progress_mark = mark;
+        idle_cycles   = 0;
+      end else begin
+        idle_cycles++;
+        if (idle_cycles == WATCHDOG) begin
+          owed_cells = count(COUNT_PENDING, 0);
+          check(0, $sformatf("no cell moved for %0d cycles, %0d owed", WATCHDOG, owed_cells));
+          finish_test();
+        end
+      end
+      if (cycle == cycle_limit) begin
+        check(0, $sformatf("test still running after %0d cycles", cycle_limit));
+        finish_test();
+      end
+      cycle++;
+    end
+  end
+
+  // results
+
+  function automatic longint count(count_e what, int index);
+    return flo_model_count(what, index);
+  endfunction
+
+  // cells accepted and not yet delivered, and cells still upstream
+  function automatic longint owed();
+    return count(COUNT_PENDING, 0) + count(COUNT_BACKLOG, 0);
+  endfunction
+
+  function automatic void check(bit ok, string reason);
+    if (!ok && !failed) begin
+      failed = 1'b1;
+      fail_reason = reason;
+    end
+    if (!ok) $display("check failed at cycle %0d: %s", cycle, reason);
+  endfunction
+
+  task automatic finish_test();
+    flo_model_report();
+    if (count(COUNT_ERRORS, 0) != 0) begin
+      fail_reason = {
+        $sformatf("%0d model errors, first: %s", count(COUNT_ERRORS, 0), flo_model_first_error()),
+        failed ? {"; also ", fail_reason} : ""
+      };
+      failed = 1'b1;
+    end
+    if (failed) begin
+      $display("FAIL %s: %s", test_name, fail_reason);
+      $error("FAIL %s: %s", test_name, fail_reason);
+    end else begin
+      $display("PASS %s", test_name);
+    end
+    $finish;
+  endtask
+
+  // clock and reset helpers
+
+  task automatic wait_cycles(int length);
+    repeat (length) @(posedge clk);
+  endtask
+
+  // holds reset for the given cycles and returns at the end of the first cycle after it
+  task automatic apply_reset(int length);
+    @(posedge clk);
+    rst_request = 1'b1;
+    repeat (length) @(posedge clk);
+    rst_request = 1'b0;
+    @(posedge clk);
+  endtask
+
+  // waits until every accepted cell has left and the upstream is empty
+  task automatic drain();
+    flo_model_stop();
+    flo_model_clear_traffic();
+    tm.ready_always();
+    tm.clear_pause();
+    while (owed() != 0) begin
+      @(posedge clk);
+    end
+    wait_cycles(200);
+    flo_model_finish();
+    check_counters();
+  endtask
+
+  task automatic expect_counter(input logic [15:0] addr, input longint expected, input string name);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check(data == expected, $sformatf("%s reads %0d, model %0d", name, data, expected));
+  endtask
+
+  // statistics counters against the model
+  task automatic check_counters();
+    if (!$test$plusargs("stats")) begin
+      $display("statistics counters not checked, +stats turns the check on");
+      return;
+    end
+    for (int g = 0; g < PORTS; g++) begin
+      expect_counter(16'h3000 + 16'(g * 8), count(COUNT_HDR_ERR_PORT, g), $sformatf(
+                     "HDR_ERR of port %0d", g));
+      expect_counter(16'h3004 + 16'(g * 8), count(COUNT_FRAME_ERR_PORT, g), $sformatf(
+                     "FRAME_ERR of port %0d", g));
+      for (int p = 0; p < CLASSES; p++) begin
+        logic [15:0] base = 16'h1000 + 16'((g * 4 + p) * 32);
+        int pair = g * CLASSES + p;
+        expect_counter(base, count(COUNT_CELLS_IN, pair), $sformatf("CELLS_IN of %0d.%0d", g, p));
+        expect_counter(base + 4, count(COUNT_CELLS_OUT, pair), $sformatf(
+                       "CELLS_OUT of %0d.%0d", g, p));
+        expect_counter(base + 8, count(COUNT_DROP_ROOM, pair), $sformatf(
+                       "DROP_ROOM of %0d.%0d", g, p));
+      end
+    end
+  endtask
+
+  // apb
+
+  task automatic apb_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic slverr);
+    int waits = 0;
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = addr;
+    s_apb_pwdata = wdata;
+    s_apb_pstrb = write ? strb : 4'h0;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
+    @(posedge clk);
+    while (s_apb_pready !== 1'b1) begin
+      waits++;
+      @(posedge clk);
+      if (waits == 16) break;
+    end
+    check(waits == 0, $sformatf("apb access to 0x%04h took %0d wait states", addr, waits));
+    rdata  = s_apb_prdata;
+    slverr = s_apb_pslverr;
+    @(negedge clk);
+    s_apb_psel = 1'b0;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    logic slverr;
+    apb_access(1'b1, addr, data, 4'hF, rdata, slverr);
+    check(slverr === 1'b0, $sformatf("apb write to 0x%04h answered pslverr", addr));
+  endtask
+
+  task automatic apb_read(input logic [15:0] addr, output logic [31:0] data);
+    logic slverr;
+    apb_access(1'b0, addr, 32'h0, 4'h0, data, slverr);
+    check(slverr === 1'b0, $sformatf("apb read of 0x%04h answered pslverr", addr));
+  endtask
+
+  task automatic expect_reg(input logic [15:0] addr, input logic [31:0] mask,
+                            input logic [31:0] value, input string what);
+    logic [31:0] data;
+    apb_read(addr, data);
+    check((data & mask) === (value & mask), $sformatf(
+          "%s: register 0x%04h reads 0x%08h, expected 0x%08h under mask 0x%08h",
+          what,
+          addr,
+          data,
+          value,
+          mask
+          ));
+  endtask
+
+  task automatic clear_errors();
+    apb_write(REG_ERR_LOG, 32'h0);
+    apb_write(REG_INT_RAW, 32'hFF);
+    apb_write(REG_INT_ENABLE, 32'h7);
+  endtask
+
+  // one logged error: its ERR_LOG fields and INT_RAW bit, then clear both
+  task automatic expect_error(input int code, input int port, input int cls, input int int_bit,
+                              input string what);
+    logic [31:0] log_value;
+    logic [31:0] raw;
+    apb_read(REG_ERR_LOG, log_value);
+    apb_read(REG_INT_RAW, raw);
+    $display("%s: ERR_LOG 0x%08h INT_RAW 0x%02h", what, log_value, raw[7:0]);
+    check(log_value[31] === 1'b1, $sformatf("%s: ERR_LOG not valid", what));
+    check(log_value[19:16] === 4'(code), $sformatf(
+          "%s: ERR_LOG code %0d, expected %0d", what, log_value[19:16], code));
+    check(log_value[5:0] === 6'(port), $sformatf(
+          "%s: ERR_LOG port %0d, expected %0d", what, log_value[5:0], port));
+    if (cls >= 0)
+      check(log_value[13:12] === 2'(cls), $sformatf(
+            "%s: ERR_LOG class %0d, expected %0d", what, log_value[13:12], cls));
+    check(raw[int_bit] === 1'b1, $sformatf("%s: INT_RAW bit %0d not set", what, int_bit));
+    check(irq === 1'b1, $sformatf("%s: irq low with INT_ENABLE set", what));
+    for (int b = 0; b < 3; b++)
+      if (b != int_bit)
+        check(raw[b] === 1'b0, $sformatf("%s: INT_RAW bit %0d set as well", what, b));
+    clear_errors();
+    expect_reg(REG_INT_RAW, 32'h7, 32'h0, {what, ", after clearing"});
+    check(irq === 1'b0, $sformatf("%s: irq high after INT_RAW was cleared", what));
+    expect_reg(REG_ERR_LOG, 32'h8000_0000, 32'h0, {what, ", after clearing"});
+  endtask
+
+  function automatic int line_slots(int length);
+    return length / 2;
+  endfunction
+
+  task automatic set_window(int low, int high);
+    window_low  = low;
+    window_high = high;
+    flo_model_window(low, high);
+  endtask
+
+  // delivered over offered in the window, per class and for the worst output port
+  task automatic print_shares();
+    string line = "";
+    real worst = 2.0;
+    int worst_port = 0;
+    for (int p = 0; p < CLASSES; p++) begin
+      longint offered = 0;
+      longint sent = 0;
+      for (int d = 0; d < PORTS; d++) begin
+        offered += count(COUNT_OFFERED_PAIR, d * CLASSES + p);
+        sent += count(COUNT_DELIVERED_PAIR, d * CLASSES + p);
+      end
+      if (offered != 0) line = {line, $sformatf(" class%0d=%.3f", p, real'(sent) / real'(offered))};
+    end
+    for (int d = 0; d < PORTS; d++) begin
+      longint offered = 0;
+      longint sent = 0;
+      for (int p = 0; p < CLASSES; p++) begin
+        offered += count(COUNT_OFFERED_PAIR, d * CLASSES + p);
+        sent += count(COUNT_DELIVERED_PAIR, d * CLASSES + p);
+      end
+      if (offered != 0 && real'(sent) / real'(offered) < worst) begin
+        worst = real'(sent) / real'(offered);
+        worst_port = d;
+      end
+    end
+    $display("delivered over offered:%s, worst output port %0d at %.3f", line, worst_port, worst);
+    $display("outputs idle with a cell owed for %0d cycles in %.1f%% of port cycles", OWED_AGE,
+             100.0 * real'(count(COUNT_STARVED, 0)) / real'(PORTS * (window_high - window_low)));
+  endtask
+
+  // share of free port cycles in the window in which queued cells found no room
+  function automatic real blocked_share(int length);
+    return real'(count(COUNT_BLOCKED, 0)) / real'(length * PORTS);
+  endfunction
+
+  // tests
+
+  task automatic test_zero_load_latency();
+    int cells = cycles / 40 > PORTS ? cycles / 40 : PORTS;
+    longint worst;
+    for (int i = 0; i < cells; i++) begin
+      int src = i % PORTS;
+      int dst = (i < PORTS) ? (PORTS - 1 - i) : rng.below(PORTS);
+      int cls = (i % 8 == 7) ? rng.below(CLASSES) : 0;
+      flo_model_inject(src, dst, cls);
+      while (owed() != 0) @(posedge clk);
+      wait_cycles(4);
+    end
+    worst = count(COUNT_LAT_MAX, 0);
+    $display("RESULT zero_load_latency max=%0d min=%0d cells=%0d limit=%0d", worst, count(
+             COUNT_LAT_MIN, 0), count(COUNT_LAT_CELLS, 0), ZERO_LOAD_LIMIT);
+    for (int p = 1; p < CLASSES; p++)
+      $display("RESULT zero_load_latency_class%0d max=%0d (not gated)", p, count(COUNT_LAT_MAX, p));
+    check(worst <= ZERO_LOAD_LIMIT, $sformatf(
+          "zero-load class-0 latency %0d above %0d", worst, ZERO_LOAD_LIMIT));
+    drain();
+  endtask
+
+  task automatic test_class0_latency();
+    longint worst;
+    flo_model_add_bernoulli(-1, 1.0, 0.0, 1, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, 0, 1.0, cycle, -1);
+    wait_cycles(cycles);
+    worst = count(COUNT_LAT_MAX, 0);
+    $display("RESULT class0_latency max=%0d cells=%0d limit=%0d", worst, count(COUNT_LAT_CELLS, 0),
+             LOADED_LIMIT);
+    check(worst <= LOADED_LIMIT, $sformatf(
+          "class-0 latency %0d above %0d under bulk load", worst, LOADED_LIMIT));
+    drain();
+  endtask
+
+  task automatic test_uniform();
+    real load = 0.95;
+    real ratio;
+    int  warm = cycles / 5;
+    void'($value$plusargs("load=%f", load));
+    set_window(cycle + warm, cycle + cycles);
+    flo_model_add_bernoulli(-1, load, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(cycles);
+    ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
+    $display("RESULT uniform_throughput load=%.2f delivered=%0d offered=%0d ratio=%.4f limit=0.99",
+             load, count(COUNT_DELIVERED, 0), count(COUNT_OFFERED, 0), ratio);
+    $display("upstream held back by availability in %.1f%% of port cycles", 100 * blocked_share(
+             cycles - warm));
+    print_shares();
+    if (load >= 0.9)
+      check(ratio >= 0.99, $sformatf("uniform load %.2f delivered %.4f of offered", load, ratio));
+    drain();
+  endtask
+
+  task automatic test_bursts();
+    flo_model_add_bernoulli(-1, 0.1, 0.0, 0, 0, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, 0.7, 0.0, 1, CLASSES - 1, 8.0, cycle, -1);
+    flo_model_set_gaps(0.1);
+    wait_cycles(cycles);
+    $display("RESULT bursts delivered=%0d class0_max=%0d (not gated)", count(
+             COUNT_DELIVERED_TOTAL, 0), count(COUNT_LAT_MAX, 0));
+    flo_model_set_gaps(0.0);
+    drain();
+  endtask
+
+  task automatic test_unbalanced();
+    real w = 0.0;
+    real ratio;
+    int  warm = cycles / 4;
+    void'($value$plusargs("w=%f", w));
+    set_window(cycle + warm, cycle + cycles);
+    flo_model_add_bernoulli(-1, 1.0, w, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(cycles);
+    ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
+    $display("RESULT unbalanced w=%.2f size=C(%0d,%0d,%0d) throughput=%.4f limit=0.92", w,
+             MOD_PORTS, CENTERS, MODULES, ratio);
+    $display("upstream held back by availability in %.1f%% of port cycles", 100 * blocked_share(
+             cycles - warm));
+    print_shares();
+    check(ratio >= 0.92, $sformatf("unbalanced traffic w=%.2f throughput %.4f", w, ratio));
+    drain();
+  endtask
+
+  task automatic test_single_flow();
+    int  stagger = 24;
+    int  start = cycle;
+    int  last_start = start + stagger * (PORTS - 1);
+    int  low = last_start + cycles / 4;
+    real worst = 1.0;
+    int  worst_port = 0;
+    for (int g = 0; g < PORTS; g++)
+      flo_model_add_flow(g, g, g % CLASSES, 1.0, start + stagger * g, -1);
+    set_window(low, last_start + cycles);
+    wait_cycles(last_start + cycles - cycle);
+    for (int g = 0; g < PORTS; g++) begin
+      real rate = real'(count(
+          COUNT_DELIVERED_SRC, g
+      )) / real'(line_slots(
+          last_start + cycles - low
+      ));
+      if (rate < worst) begin
+        worst = rate;
+        worst_port = g;
+      end
+    end
+    $display("RESULT single_flow min_rate=%.4f port=%0d limit=0.99", worst, worst_port);
+    check(worst >= 0.99, $sformatf(
+          "flow %0d to %0d ran at %.4f of line rate", worst_port, worst_port, worst));
+    drain();
+  endtask
+
+  // pairs paused in the second of two runs on one seed
+  task automatic test_pause_isolation();
+    int warm = 2000;
+    int pause_ports  [8];
+    int pause_classes[8];
+    int change;
+    for (int i = 0; i < 8; i++) begin
+      bit repeated;
+      do begin
+        pause_ports[i] = rng.below(PORTS);
+        pause_classes[i] = rng.below(CLASSES);
+        repeated = 0;
+        for (int j = 0; j < i; j++)
+        if (pause_ports[j] == pause_ports[i] && pause_classes[j] == pause_classes[i]) repeated = 1;
+      end while (repeated && PAIRS > 8);
+    end
+    for (int run = 0; run < 2; run++) begin
+      int start;
+      apply_reset(4);
+      flo_model_restart(seed);
+      start = cycle + 1;
+      flo_model_add_bernoulli(-1, 0.6, 0.0, 0, CLASSES - 1, 1.0, start, start + warm + cycles);
+      set_window(start + warm, start + warm + cycles);
+      if (run == 1)
+        for (int i = 0; i < 8; i++)
+        tm.add_pause(pause_ports[i], pause_classes[i], start + warm, start + warm + cycles);
+      wait_cycles(warm + cycles + 2);
+      if (run == 0) flo_model_save_baseline();
+      drain();
+    end
+    change = flo_model_baseline_change();
+    $display("RESULT pause_isolation max_change=%.3f%% limit=1%%", real'(change) / 1e4);
+    check(change < 10000, $sformatf(
+          "an unpaused pair changed throughput by %.3f%%", real'(change) / 1e4));
+  endtask
+
+  task automatic test_pause_beside_flow();
+    int  port = rng.below(PORTS);
+    int  src = rng.below(PORTS);
+    int  paused_class = CLASSES > 2 ? 1 : 0;
+    int  flow_class = CLASSES > 2 ? 2 : 1;
+    int  warm = 1000;
+    real rate;
+    flo_model_add_flow(src, port, flow_class, 1.0, cycle, -1);
+    for (int g = 0; g < PORTS; g++)
+      if (g != src) flo_model_add_flow(g, port, paused_class, 0.02, cycle, -1);
+    tm.add_pause(port, paused_class, cycle, cycle + warm + cycles + 100);
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    rate = real'(count(COUNT_DELIVERED_PAIR, port * CLASSES + flow_class)) /
+        real'(line_slots(cycles));
+    $display(
+        "RESULT pause_beside_flow port=%0d paused_class=%0d flow_class=%0d rate=%.4f limit=0.99",
+        port, paused_class, flow_class, rate);
+    check(rate >= 0.99, $sformatf("line-rate flow beside a paused class ran at %.4f", rate));
+    drain();
+  endtask
+
+  task automatic test_pool_cap_pause();
+    int src = rng.below(PORTS);
+    int paused_port = rng.below(PORTS);
+    int other_port = (paused_port + 1 + rng.below(PORTS - 1)) % PORTS;
+    int cls = CLASSES - 1;
+    int warm = 1000;
+    real rate;
+    logic [31:0] raw;
+    flo_model_add_flow(src, paused_port, cls, 0.25, cycle, -1);
+    flo_model_add_flow(src, other_port, cls, 0.45, cycle, -1);
+    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    tm.add_pause(paused_port, cls, cycle, cycle + warm + cycles + 100);
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    rate = real'(count(COUNT_DELIVERED_PAIR, other_port * CLASSES + cls)) /
+        real'(count(COUNT_OFFERED_PAIR, other_port * CLASSES + cls));
+    $display("RESULT pool_cap_pause location_bit=%0b other_flow_ratio=%.4f limit=0.99",
+             avail_uc[(src*PORTS+paused_port)*CLASSES+cls], rate);
+    check(avail_uc[(src*PORTS+paused_port)*CLASSES+cls] === 1'b0,
+          "the paused location still advertises room after a long pause");
+    apb_read(REG_INT_RAW, raw);
+    check(raw[INT_ROOM_DROP] === 1'b0, "a cell was dropped for no room under the contract");
+    drain();
+    check(count(COUNT_ROOM_DROP, 0) == 0, "cells were lost at the pool cap");
+  endtask
+
+  task automatic test_header_errors();
+    kind_e kinds[$] = '{
+        KIND_HDR_DEST,
+        KIND_HDR_CLASS,
+        KIND_HDR_LEN0,
+        KIND_HDR_LEN_BIG,
+        KIND_HDR_MC
+    };
+    int injected = 0;
+    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(200);
+    clear_errors();
+    foreach (kinds[i]) begin
+      int port = rng.below(PORTS);
+      int cls = rng.below(CLASSES);
+      if (kinds[i] == KIND_HDR_CLASS && CLASSES == 4) begin
+        $display("header_errors: a class error needs fewer than four classes, skipped here");
+        continue;
+      end
+      flo_model_inject_special(port, rng.below(PORTS), cls, kinds[i]);
+      injected++;
+      wait_cycles(60);
+      expect_error(CODE_HEADER, port, kinds[i] == KIND_HDR_CLASS ? -1 : cls, INT_HDR_ERR, $sformatf(
+                   "header error kind %0d on port %0d", kinds[i], port));
+    end
+    wait_cycles(cycles);
+    check(count(COUNT_HDR_ERR, -1) == injected, $sformatf(
+          "model saw %0d header errors, %0d injected", count(COUNT_HDR_ERR, -1), injected));
+    $display("RESULT header_errors injected=%0d", injected);
+    drain();
+  endtask
+
+  task automatic test_framing_errors();
+    kind_e kinds[$] = '{KIND_FRAME_LONE, KIND_FRAME_NOLAST, KIND_FRAME_HDR, KIND_FRAME_LONE};
+    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(200);
+    clear_errors();
+    foreach (kinds[i]) begin
+      int port = rng.below(PORTS);
+      flo_model_inject_special(port, rng.below(PORTS), rng.below(CLASSES), kinds[i]);
+      wait_cycles(60);
+      expect_error(CODE_FRAMING, port, -1, INT_FRAME_ERR, $sformatf(
+                   "framing error kind %0d on port %0d", kinds[i], port));
+    end
+    wait_cycles(cycles);
+    $display("RESULT framing_errors injected=%0d model=%0d", kinds.size(), count(
+             COUNT_FRAME_ERR, -1));
+    check(count(COUNT_FRAME_ERR, -1) == kinds.size(), "model framing count differs");
+    check(count(COUNT_HDR_ERR, -1) == 0, "a framing error was also taken as a header error");
+    drain();
+  endtask
+
+  task automatic test_room_drop();
+    int src = rng.below(PORTS);
+    int port = rng.below(PORTS);
+    int cls = rng.below(CLASSES);
+    flo_model_add_flow(src, port, cls, 1.0, cycle, -1);
+    tm.add_pause(port, cls, cycle, cycle + cycles + 1000);
+    wait_cycles(cycles);
+    clear_errors();
+    for (int i = 0; i < 24; i++) flo_model_inject_special(src, port, cls, KIND_FORCED);
+    wait_cycles(200);
+    expect_error(CODE_ROOM, src, cls, INT_ROOM_DROP, $sformatf(
+                 "cells forced into the full location (%0d, %0d, %0d)", src, port, cls));
+    drain();
+    $display("RESULT room_drop dropped=%0d", count(COUNT_ROOM_DROP, 0));
+    check(count(COUNT_ROOM_DROP, 0) > 0, "no forced cell was dropped");
+  endtask
+
+  task automatic test_reset_traffic();
+    logic [31:0] raw;
+    flo_model_set_gaps(0.05);
+    flo_model_add_bernoulli(-1, 0.9, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(cycles / 2 + rng.below(16));
+    apply_reset(1 + rng.below(4));
+    wait_cycles(cycles / 2);
+    apb_read(REG_INT_RAW, raw);
+    check(raw[INT_ROOM_DROP] === 1'b0, "a cell was dropped for no room after the reset");
+    check(raw[INT_HDR_ERR] === 1'b0, "a header error was logged after the reset");
+    flo_model_set_gaps(0.0);
+    $display("RESULT reset_traffic lost_in_reset=%0d framing=%0d", count(COUNT_LOST_RESET, 0),
+             count(COUNT_FRAME_ERR, -1));
+    drain();
+  endtask
+
+  task automatic test_reset_midcell();
+    int ports_midcell;
+    flo_model_set_gaps(0.3);
+    flo_model_add_bernoulli(-1, 0.8, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(300);
+    // reset in the very next cycle, so the ports counted here are still in mid-cell
+    do @(posedge clk); while (flo_model_midcell_ports() < (PORTS > 4 ? 4 : 1));
+    ports_midcell = flo_model_midcell_ports();
+    rst_request   = 1'b1;
+    @(posedge clk);
+    rst_request = 1'b0;
+    @(posedge clk);
+    flo_model_set_gaps(0.0);
+    wait_cycles(100);
+    check(count(COUNT_FRAME_ERR, -1) == ports_midcell, $sformatf(
+          "%0d ports were in mid-cell, model counted %0d framing errors",
+          ports_midcell,
+          count(
+              COUNT_FRAME_ERR, -1
+          )
+          ));
+    expect_reg(REG_INT_RAW, 32'h7, 32'h2, "after a reset in mid-cell");
+    expect_reg(REG_ERR_LOG, 32'h800F_0000, 32'h8002_0000, "after a reset in mid-cell");
+    wait_cycles(cycles);
+    $display("RESULT reset_midcell ports=%0d framing=%0d", ports_midcell, count(COUNT_FRAME_ERR, -1
+             ));
+    drain();
+  endtask
+
+  // an apb access whose setup phase and a cell offered in the first cycle after reset
+  task automatic test_reset_first_cycle();
+    for (int i = 0; i < 4; i++) begin
+      logic [31:0] data;
+      logic slverr;
+      int port = rng.below(PORTS);
+      flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      wait_cycles(100 + rng.below(50));
+      @(posedge clk);
+      rst_request = 1'b1;
+      repeat (2 + i) @(posedge clk);
+      rst_request = 1'b0;
+      // the driver drops reset at the next negedge, which starts the first cycle after it
+      flo_model_inject_special(port, rng.below(PORTS), 0, KIND_FORCED);
+      if (i % 2 == 0) begin
+        apb_access(1'b0, REG_ID, 32'h0, 4'h0, data, slverr);
+        check(data === ID_VALUE && slverr === 1'b0, $sformatf(
+              "ID read in the first cycle after reset gave 0x%08h", data));
+      end else begin
+        apb_access(1'b1, REG_INT_ENABLE, 32'h5, 4'hF, data, slverr);
+        check(slverr === 1'b0, "write in the first cycle after reset answered pslverr");
+        expect_reg(REG_INT_ENABLE, 32'hFF, 32'h5,
+                   "INT_ENABLE written in the first cycle after reset");
+      end
+      wait_cycles(cycles);
+      flo_model_stop();
+      flo_model_clear_traffic();
+      while (owed() != 0) @(posedge clk);
+    end
+    $display("RESULT reset_first_cycle resets=4");
+    drain();
+  endtask
+
+  task automatic test_backpressure();
+    flo_model_add_bernoulli(-1, 0.7, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    tm.ready_random(50);
+    wait_cycles(cycles / 2);
+    tm.ready_stalls(200, 1000);
+    wait_cycles(cycles / 2);
+    $display("RESULT backpressure delivered=%0d", count(COUNT_DELIVERED_TOTAL, 0));
+    drain();
+  endtask
+
+  // byte shares of backlogged classes 1 and up on one port, quanta 128, 256 and 512
+  task automatic test_dwrr_shares();
+    int port = rng.below(PORTS);
+    int warm = 2000;
+    longint bytes[CLASSES];
+    longint total = 0;
+    int quantum_total = 0;
+    real worst = 0.0;
+    for (int p = 1; p < CLASSES; p++) begin
+      apb_write(REG_QUANTUM + 16'(4 * p), 32'(64 << p));
+      quantum_total += 64 << p;
+    end
+    for (int p = 1; p < CLASSES; p++)
+      for (int k = 0; k < 8; k++) flo_model_add_flow((p * 8 + k) % PORTS, port, p, 0.25, cycle, -1);
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    for (int p = 1; p < CLASSES; p++) begin
+      bytes[p] = count(COUNT_BYTES_PAIR, port * CLASSES + p);
+      total += bytes[p];
+    end
+    for (int p = 1; p < CLASSES; p++) begin
+      real share = real'(bytes[p]) / real'(total);
+      real expected = real'(64 << p) / real'(quantum_total);
+      real error = (share - expected) / expected;
+      if (error < 0) error = -error;
+      if (error > worst) worst = error;
+      $display("RESULT dwrr_shares port=%0d class=%0d share=%.4f expected=%.4f", port, p, share,
+               expected);
+    end
+    check(worst <= 0.05, $sformatf("a DWRR share is %.1f%% off its quantum's share", worst * 100));
+    check(count(COUNT_DELIVERED, 0) >= line_slots(cycles) * 99 / 100, $sformatf(
+          "the backlogged port sent %0d cells in %0d slots",
+          count(
+              COUNT_DELIVERED, 0
+          ),
+          line_slots(
+              cycles
+          )
+          ));
+    drain();
+  endtask
+
+  task automatic test_random_start();
+    flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(cycles);
+    $display("RESULT random_start delivered=%0d", count(COUNT_DELIVERED_TOTAL, 0));
+    drain();
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+    logic slverr;
+    expect_reg(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID");
+    expect_reg(REG_VERSION, 32'hFFFF_FFFF, VERSION_VALUE, "VERSION");
+    expect_reg(REG_CONFIG, 32'hFFFF_FFFF, {8'(CLASSES), 8'(MODULES), 8'(CENTERS), 8'(MOD_PORTS)},
+               "CONFIG");
+    expect_reg(REG_GROUP_COUNT, 32'hFFFF_FFFF, GROUPS, "GROUP_COUNT");
+    expect_reg(REG_IM_LOC_CAP, 32'hFFFF_FFFF, IM_LOC_CAP_RESET, "IM_LOC_CAP");
+    expect_reg(REG_CM_LOC_CAP, 32'hFFFF_FFFF, CM_LOC_CAP_RESET, "CM_LOC_CAP");
+    expect_reg(REG_OM_LOC_CAP, 32'hFFFF_FFFF, OM_LOC_CAP_RESET, "OM_LOC_CAP");
+    for (int p = 0; p < CLASSES; p++) begin
+      expect_reg(REG_IM_CLASS_CAP + 16'(4 * p), 32'hFFFF_FFFF, IM_CLASS_SHARE, "IM_CLASS_CAP");
+      expect_reg(REG_QUANTUM + 16'(4 * p), 32'hFFFF_FFFF, p == 0 ? 0 : QUANTUM_RESET, "QUANTUM");
+    end
+    expect_reg(REG_CTRL, 32'hFFFF_FFFF, 32'h0, "CTRL");
+    expect_reg(REG_INT_RAW, 32'hFFFF_FFFF, 32'h0, "INT_RAW");
+    expect_reg(REG_INT_STATUS, 32'hFFFF_FFFF, 32'h0, "INT_STATUS");
+    expect_reg(REG_FLUSH_EMPTY_LO, PORTS >= 32 ? 32'hFFFF_FFFF : (32'h1 << PORTS) - 1,
+               32'hFFFF_FFFF, "FLUSH_EMPTY_LO");
+    expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, 32'h0, "FENCE_REQ");
+
+    // byte strobes and read-only writes
+    apb_access(1'b1, REG_INT_ENABLE, 32'hFFFF_FFA5, 4'h1, data, slverr);
+    expect_reg(REG_INT_ENABLE, 32'hFF, 32'hA5, "INT_ENABLE after a one-lane write");
+    apb_access(1'b1, REG_QUANTUM, 32'h123, 4'hF, data, slverr);
+    expect_reg(REG_QUANTUM, 32'hFFFF_FFFF, 32'h0, "QUANTUM[0] after a write");
+    apb_access(1'b1, REG_ID, 32'h0, 4'hF, data, slverr);
+    check(slverr === 1'b0, "write to the read-only ID answered pslverr");
+    expect_reg(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID after a write");
+
+    // unmapped addresses
+    apb_access(1'b0, 16'h0FF0, 32'h0, 4'h0, data, slverr);
+    check(slverr === 1'b1 && data === 32'h0, "unmapped read 0x0FF0 did not answer pslverr with 0");
+    if (CLASSES < 4) begin
+      apb_access(1'b0, REG_QUANTUM + 16'h000C, 32'h0, 4'h0, data, slverr);
+      check(slverr === 1'b1, "QUANTUM[3] with fewer than four classes did not answer pslverr");
+    end
+    apb_access(1'b1, 16'h0FF0, 32'hFFFF_FFFF, 4'hF, data, slverr);
+    check(slverr === 1'b1, "unmapped write 0x0FF0 did not answer pslverr");
+    $display("RESULT regs checked");
+  endtask
+
+  initial begin
+    int lag;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 2000;
+    cycle_limit = 8 * cycles + 100000;
+    lag = UPSTREAM_LAG;
+    if ($value$plusargs("lag=%d", lag) && lag > UPSTREAM_LAG)
+      $fatal(
+          1,
+          "a scheduler lag of %0d breaks the contract of a block built for %0d",
+          lag,
+          UPSTREAM_LAG
+      );
+    rng = new(seed);
+    flo_model_init(MOD_PORTS, CENTERS, MODULES, CLASSES, UPSTREAM_LAG, seed);
+    flo_model_set_lag(lag);
+    tm = new(PORTS, CLASSES, seed);
+    $display("test %s seed %0d cycles %0d size C(%0d,%0d,%0d) classes %0d scheduler lag %0d",
+             test_name, seed, cycles, MOD_PORTS, CENTERS, MODULES, CLASSES, lag);
+    apply_reset(4);
+
+    case (test_name)
+      "zero_load_latency": test_zero_load_latency();
+      "class0_latency": test_class0_latency();
+      "uniform": test_uniform();
+      "bursts": test_bursts();
+      "unbalanced": test_unbalanced();
+      "single_flow": test_single_flow();
+      "pause_isolation": test_pause_isolation();
+      "pause_beside_flow": test_pause_beside_flow();
+      "pool_cap_pause": test_pool_cap_pause();
+      "header_errors": test_header_errors();
+      "framing_errors": test_framing_errors();
+      "room_drop": test_room_drop();
+      "reset_traffic": test_reset_traffic();
+      "reset_midcell": test_reset_midcell();
+      "reset_first_cycle": test_reset_first_cycle();
+      "backpressure": test_backpressure();
+      "dwrr_shares": test_dwrr_shares();
+      "random_start": test_random_start();
+      "regs": test_regs();
+      default: check(0, {"unknown test ", test_name});
+    endcase
+    finish_test();
+  end
+
+endmodule

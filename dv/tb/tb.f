@@ -1,0 +1,5 @@
+-f rtl/flo_top.f
++incdir+rtl/include
+dv/tb/flo_tb_pkg.sv
+dv/bind/flo_top_chk.sv
+dv/tb/flo_tb.sv
