@@ -5,7 +5,9 @@ Unit list lines:      name top filelist seed list [+plusarg ...]
 Top-level list lines: name MOD_PORTS CENTERS MODULES CLASSES seed cycles list [+plusarg ...]
 
 The simulator command comes from the environment (FLO_SIM, FLO_SIM_SEED,
-FLO_SIM_PARAM, FLO_SIM_RANDOM), which the make include sets. A test passes
+FLO_SIM_PARAM, FLO_SIM_RANDOM), which the make include sets. A top-level line
+may add parameter overrides as NAME=VALUE words, and tests named
+random_start.* start the design from random register values. A test passes
 only when the simulator exits 0 and prints "PASS <name>". A test named in the
 known-issues file may fail without failing the run; it is still reported.
 """
@@ -37,16 +39,24 @@ def parse_list(path, select):
                 if len(words) < 8:
                     sys.exit(f"{path}:{number}: too few fields")
                 name, n, m, r, c, seed, cycles, group = words[:8]
-                extra = words[8:]
+                params = {"MOD_PORTS": n, "CENTERS": m, "MODULES": r, "CLASSES": c}
+                extra = []
+                for word in words[8:]:
+                    if re.fullmatch(r"[A-Z_]+=\d+", word):
+                        key, value = word.split("=")
+                        params[key] = value
+                    else:
+                        extra.append(word)
                 test = {
                     "name": name,
                     "top": TOP_MODULE,
                     "filelist": TOP_FILELIST,
                     "seed": seed,
                     "group": group,
-                    "params": {"MOD_PORTS": n, "CENTERS": m, "MODULES": r, "CLASSES": c},
+                    "params": params,
                     "plusargs": [f"+test={name.split('.')[0]}", f"+seed={seed}", f"+cycles={cycles}"] + extra,
                     "model": True,
+                    "random": name.startswith("random_start"),
                 }
             else:
                 if len(words) < 5:
@@ -61,6 +71,7 @@ def parse_list(path, select):
                     "params": {},
                     "plusargs": [f"+seed={seed}"] + words[5:],
                     "model": False,
+                    "random": False,
                 }
             if group == select:
                 tests.append(test)
@@ -83,6 +94,8 @@ def command(test, build):
     sim = shlex.split(os.environ["FLO_SIM"])
     words = sim + ["-f", test["filelist"], "--top", test["top"]]
     words += [os.environ["FLO_SIM_SEED"], test["seed"]]
+    if test["random"]:
+        words += shlex.split(os.environ["FLO_SIM_RANDOM"].replace("SEED", test["seed"]))
     for key, value in test["params"].items():
         words += [os.environ["FLO_SIM_PARAM"] + f"{key}={value}"]
     if test["model"]:
@@ -124,7 +137,8 @@ def run(test, build):
     results = re.findall(r"^RESULT .*$", text, re.M)
     reason = ""
     if not passed:
-        failures = re.findall(r"^(?:FAIL .*|.*Error.*|.*error.*)$", text, re.M)
+        body = text.split("\n", 1)[1] if "\n" in text else ""
+        failures = re.findall(r"^FAIL .*$", body, re.M) or re.findall(r"^.*[Ee]rror.*$", body, re.M)
         reason = failures[0][:200] if failures else f"exit {code}, no PASS line"
     return test["name"], bool(passed), reason, results, seconds, log
 
@@ -138,7 +152,7 @@ def main():
     parser.add_argument("--known")
     args = parser.parse_args()
 
-    for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM"):
+    for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM", "FLO_SIM_RANDOM"):
         if key not in os.environ:
             sys.exit(f"{key} is not set; run through make")
 
