@@ -5,7 +5,7 @@
 export FLO_SIM := poppy sim +incdir+$(INCDIR)
 export FLO_SIM_SEED := --seed
 export FLO_SIM_PARAM := -G
-export FLO_SIM_RANDOM := --two-state=random:
+export FLO_SIM_RANDOM := --two-state=random:SEED --two-state-module flo_top
 
 .PHONY: elab-top
 elab-top:
