@@ -64,6 +64,32 @@ module flo_im_queue #(
     end
   endgenerate
 
+  // returns per queue: at most one per slot for a unicast queue, one per copy for multicast
+  reg [MOD_PORTS*UC_QUEUES-1:0] uc_ret;
+  reg [MOD_PORTS*CLASSES*INFLIGHT_W-1:0] mc_ret;
+  integer rk;
+  integer ro;
+  integer ra;
+  integer ri;
+
+  always @* begin
+    uc_ret = {MOD_PORTS * UC_QUEUES{1'b0}};
+    mc_ret = {MOD_PORTS * CLASSES * INFLIGHT_W{1'b0}};
+    for (rk = 0; rk < CENTERS; rk = rk + 1) begin
+      for (ro = 0; ro < MODULES; ro = ro + 1) begin
+        for (ra = 0; ra < MOD_PORTS; ra = ra + 1) begin
+          uc_ret[ra*UC_QUEUES+ro*MOD_PORTS*CLASSES+:MOD_PORTS*CLASSES] =
+              uc_ret[ra*UC_QUEUES+ro*MOD_PORTS*CLASSES+:MOD_PORTS*CLASSES]
+              | uc_hot[(rk*MODULES+ro)*UC_HOT+ra*MOD_PORTS*CLASSES+:MOD_PORTS*CLASSES];
+        end
+        for (ri = 0; ri < MC_HOT; ri = ri + 1) begin
+          mc_ret[ri*INFLIGHT_W+:INFLIGHT_W] = mc_ret[ri*INFLIGHT_W+:INFLIGHT_W]
+              + {{(INFLIGHT_W - 1) {1'b0}}, mc_hot[(rk*MODULES+ro)*MC_HOT+ri]};
+        end
+      end
+    end
+  end
+
   wire [MOD_PORTS*QUEUES-1:0] fault;
 
   genvar a;
@@ -107,10 +133,7 @@ module flo_im_queue #(
 
       for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
         localparam integer CLS = q % CLASSES;
-        localparam integer DEST = q / CLASSES;
         localparam MC = (q >= UC_QUEUES);
-        localparam integer OM = DEST / MOD_PORTS;
-        localparam integer PORT = DEST % MOD_PORTS;
         localparam integer IDX = a * QUEUES + q;
 
         reg [COUNT_W-1:0] count_reg;
@@ -120,25 +143,18 @@ module flo_im_queue #(
         reg [CM_W-1:0] pin_reg;
         reg held_reg;
         reg avoid_reg;
-        reg [INFLIGHT_W-1:0] returned;
+        wire [INFLIGHT_W-1:0] returned;
         wire enq = enq_vld[a] && eq == q;
         wire take = take_vld[a] && tq == q;
         wire hold = hold_vld[a] && hq == q;
-        integer k;
-        integer o;
+
+        if (MC) begin : g_mc_ret
+          assign returned = mc_ret[(a*CLASSES+CLS)*INFLIGHT_W+:INFLIGHT_W];
+        end else begin : g_uc_ret
+          assign returned = {{(INFLIGHT_W - 1) {1'b0}}, uc_ret[a*UC_QUEUES+q]};
+        end
 
         always @* begin
-          returned = {INFLIGHT_W{1'b0}};
-          for (k = 0; k < CENTERS; k = k + 1) begin
-            if (MC) begin
-              for (o = 0; o < MODULES; o = o + 1) begin
-                returned = returned + mc_hot[(k*MODULES+o)*MC_HOT+a*CLASSES+CLS];
-              end
-            end else begin
-              // only the pinned module returns for a unicast queue, one per slot
-              returned[0] = returned[0] | uc_hot[(k*MODULES+OM)*UC_HOT+(a*MOD_PORTS+PORT)*CLASSES+CLS];
-            end
-          end
           count_next = count_reg + enq - take;
           inflight_next = inflight_reg + (take ? copies : {INFLIGHT_W{1'b0}}) - returned;
         end
