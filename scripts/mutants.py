@@ -119,7 +119,7 @@ def draw(args):
     units = read_units()
     taken = {(r["file"], r["line"]) for r in rows}
     control, data = [], []
-    for unit in units:
+    for unit in [u for u in units if units[u]["joined"]]:
         for item in candidates(unit):
             path, number, kind = item.split(":")
             if (path, number) in taken:
