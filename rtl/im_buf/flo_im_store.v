@@ -112,7 +112,10 @@ module flo_im_store (
   reg  [                MODULES-1:0] enq_omset_reg;
   reg                                ctl_double_reg;
   reg                                range_err_reg;
+  // map bits above PORTS are zero below the full port count
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [              WORD_BITS-1:0] map_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   // a corrected error in the arriving map changes nothing here
   /* verilator lint_off UNUSEDSIGNAL */
   wire                               map_single;

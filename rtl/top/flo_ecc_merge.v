@@ -7,13 +7,13 @@ module flo_ecc_merge #(
     parameter CAUSE_W   = 4,
     parameter FIELD_W   = 6
 ) (
-    input  wire [                    SOURCES-1:0] err_vld,
-    input  wire [            SOURCES*CAUSE_W-1:0] err_cause,
-    input  wire [            SOURCES*FIELD_W-1:0] err_port,
-    input  wire [                  SOURCES*2-1:0] err_class,
-    output reg  [  MOD_PORTS*MODULES-1:0] ecc_single_vld,
+    input  wire [                                                SOURCES-1:0] err_vld,
+    input  wire [                                        SOURCES*CAUSE_W-1:0] err_cause,
+    input  wire [                                        SOURCES*FIELD_W-1:0] err_port,
+    input  wire [                                              SOURCES*2-1:0] err_class,
+    output reg  [                                      MOD_PORTS*MODULES-1:0] ecc_single_vld,
     output reg  [MOD_PORTS*MODULES*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] ecc_single_class,
-    output reg  [  MOD_PORTS*MODULES-1:0] ecc_double_vld,
+    output reg  [                                      MOD_PORTS*MODULES-1:0] ecc_double_vld,
     output reg  [MOD_PORTS*MODULES*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] ecc_double_class
 );
 

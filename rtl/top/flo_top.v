@@ -6,31 +6,31 @@ module flo_top #(
     parameter GROUPS       = 1024,
     parameter UPSTREAM_LAG = 2
 ) (
-    input  wire                                                clk,
-    input  wire                                                rst,
-    input  wire [                         MOD_PORTS*MODULES-1:0] s_axis_tvalid,
-    output wire [                         MOD_PORTS*MODULES-1:0] s_axis_tready,
-    input  wire [                     MOD_PORTS*MODULES*512-1:0] s_axis_tdata,
-    input  wire [                         MOD_PORTS*MODULES-1:0] s_axis_tlast,
+    input  wire                                                   clk,
+    input  wire                                                   rst,
+    input  wire [                          MOD_PORTS*MODULES-1:0] s_axis_tvalid,
+    output wire [                          MOD_PORTS*MODULES-1:0] s_axis_tready,
+    input  wire [                      MOD_PORTS*MODULES*512-1:0] s_axis_tdata,
+    input  wire [                          MOD_PORTS*MODULES-1:0] s_axis_tlast,
     output wire [MOD_PORTS*MODULES*MOD_PORTS*MODULES*CLASSES-1:0] avail_uc,
-    output wire [                 MOD_PORTS*MODULES*CLASSES-1:0] avail_mc,
-    output wire [                 MOD_PORTS*MODULES*CLASSES-1:0] avail_pool,
-    output wire [                         MOD_PORTS*MODULES-1:0] m_axis_tvalid,
-    input  wire [                         MOD_PORTS*MODULES-1:0] m_axis_tready,
-    output wire [                     MOD_PORTS*MODULES*512-1:0] m_axis_tdata,
-    output wire [                         MOD_PORTS*MODULES-1:0] m_axis_tlast,
-    input  wire [                 MOD_PORTS*MODULES*CLASSES-1:0] pause,
-    input  wire                                                s_apb_psel,
-    input  wire                                                s_apb_penable,
-    input  wire                                                s_apb_pwrite,
-    input  wire [                                          15:0] s_apb_paddr,
-    input  wire [                                          31:0] s_apb_pwdata,
-    input  wire [                                           3:0] s_apb_pstrb,
-    input  wire [                                           2:0] s_apb_pprot,
-    output wire [                                          31:0] s_apb_prdata,
-    output wire                                                s_apb_pready,
-    output wire                                                s_apb_pslverr,
-    output wire                                                irq
+    output wire [                  MOD_PORTS*MODULES*CLASSES-1:0] avail_mc,
+    output wire [                  MOD_PORTS*MODULES*CLASSES-1:0] avail_pool,
+    output wire [                          MOD_PORTS*MODULES-1:0] m_axis_tvalid,
+    input  wire [                          MOD_PORTS*MODULES-1:0] m_axis_tready,
+    output wire [                      MOD_PORTS*MODULES*512-1:0] m_axis_tdata,
+    output wire [                          MOD_PORTS*MODULES-1:0] m_axis_tlast,
+    input  wire [                  MOD_PORTS*MODULES*CLASSES-1:0] pause,
+    input  wire                                                   s_apb_psel,
+    input  wire                                                   s_apb_penable,
+    input  wire                                                   s_apb_pwrite,
+    input  wire [                                           15:0] s_apb_paddr,
+    input  wire [                                           31:0] s_apb_pwdata,
+    input  wire [                                            3:0] s_apb_pstrb,
+    input  wire [                                            2:0] s_apb_pprot,
+    output wire [                                           31:0] s_apb_prdata,
+    output wire                                                   s_apb_pready,
+    output wire                                                   s_apb_pslverr,
+    output wire                                                   irq
 );
 
   `include "flo_defs.vh"
@@ -59,93 +59,96 @@ module flo_top #(
   localparam [ERR_CAUSE_W-1:0] CAUSE_DOUBLE = 4'd5;
 
   // registers
-  wire [                 CAP_W-1:0] im_loc_cap;
-  wire [         CLASSES*CAP_W-1:0] im_class_cap;
-  wire [                 CAP_W-1:0] cm_loc_cap;
-  wire [         CLASSES*CAP_W-1:0] cm_class_cap;
-  wire [                 CAP_W-1:0] om_loc_cap;
-  wire [         CLASSES*CAP_W-1:0] om_class_cap;
-  wire [     CLASSES*QUANTUM_W-1:0] quantum;
-  wire [               CENTERS-1:0] fence_req;
-  wire [               CENTERS-1:0] fence_status;
-  wire [               CENTERS-1:0] draining;
-  wire [               CENTERS-1:0] cm_enable;
-  wire [       MODULES*CENTERS-1:0] cm_idle;
-  wire [                 PORTS-1:0] flush_req;
-  wire [                 PORTS-1:0] flush_empty;
-  wire                              commit_vld;
-  wire [               GROUP_W-1:0] commit_index;
-  wire [                 PORTS-1:0] commit_map;
-  wire                              commit_invalidate;
-  wire                              auto_fence;
-  wire                              stats_rd_en;
-  wire                              stats_wr_en;
-  wire [                      11:0] stats_addr;
-  wire [           ERR_SOURCES-1:0] err_vld;
-  wire [ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
-  wire [ ERR_SOURCES*ERR_PORT_W-1:0] err_port;
-  wire [ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
-  wire [               MODULES-1:0] im_fatal_ctl;
-  wire [               MODULES-1:0] im_fatal_range;
-  wire [               MODULES-1:0] disp_fatal_range;
-  wire [               CENTERS-1:0] cm_fatal_ctl;
-  wire [               CENTERS-1:0] cm_fatal_range;
-  wire [               MODULES-1:0] om_fatal_ctl;
-  wire [               MODULES-1:0] om_fatal_range;
-  wire [               MODULES-1:0] om_fatal_tag;
-  wire [               FATAL_W-1:0] fatal;
+  wire [                             CAP_W-1:0] im_loc_cap;
+  wire [                     CLASSES*CAP_W-1:0] im_class_cap;
+  wire [                             CAP_W-1:0] cm_loc_cap;
+  wire [                     CLASSES*CAP_W-1:0] cm_class_cap;
+  wire [                             CAP_W-1:0] om_loc_cap;
+  wire [                     CLASSES*CAP_W-1:0] om_class_cap;
+  wire [                 CLASSES*QUANTUM_W-1:0] quantum;
+  wire [                           CENTERS-1:0] fence_req;
+  wire [                           CENTERS-1:0] fence_status;
+  wire [                           CENTERS-1:0] draining;
+  wire [                           CENTERS-1:0] cm_enable;
+  wire [                   MODULES*CENTERS-1:0] cm_idle;
+  wire [                             PORTS-1:0] flush_req;
+  wire [                             PORTS-1:0] flush_empty;
+  wire                                          commit_vld;
+  wire [                           GROUP_W-1:0] commit_index;
+  wire [                             PORTS-1:0] commit_map;
+  wire                                          commit_invalidate;
+  // fencing on an uncorrectable error is not built, so the enable goes nowhere
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                          auto_fence;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                                          stats_rd_en;
+  wire                                          stats_wr_en;
+  wire [                                  11:0] stats_addr;
+  wire [                       ERR_SOURCES-1:0] err_vld;
+  wire [           ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
+  wire [            ERR_SOURCES*ERR_PORT_W-1:0] err_port;
+  wire [           ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
+  wire [                           MODULES-1:0] im_fatal_ctl;
+  wire [                           MODULES-1:0] im_fatal_range;
+  wire [                           MODULES-1:0] disp_fatal_range;
+  wire [                           CENTERS-1:0] cm_fatal_ctl;
+  wire [                           CENTERS-1:0] cm_fatal_range;
+  wire [                           MODULES-1:0] om_fatal_ctl;
+  wire [                           MODULES-1:0] om_fatal_range;
+  wire [                           MODULES-1:0] om_fatal_tag;
+  wire [                           FATAL_W-1:0] fatal;
 
   // statistics events, per global port
-  wire [                 PORTS-1:0] in_hdr_err;
-  wire [                 PORTS-1:0] in_frm_err;
-  wire [                 PORTS-1:0] in_room_drop;
-  wire [                 PORTS-1:0] in_cell;
-  wire [         PORTS*CLASS_W-1:0] in_class;
-  wire [                 PORTS-1:0] out_cell;
-  wire [         PORTS*CLASS_W-1:0] out_class;
-  wire [         PORTS*STAMP_W-1:0] out_latency;
-  wire [                 PORTS-1:0] out_poison;
-  wire [         PORTS*CLASS_W-1:0] out_poison_class;
-  wire [                 PORTS-1:0] out_flush;
-  wire [         PORTS*CLASS_W-1:0] out_flush_class;
-  wire [                 PORTS-1:0] ecc_single_vld;
-  wire [         PORTS*CLASS_W-1:0] ecc_single_class;
-  wire [                 PORTS-1:0] ecc_double_vld;
-  wire [         PORTS*CLASS_W-1:0] ecc_double_class;
-  wire [                      31:0] stats_rd_data;
+  wire [                             PORTS-1:0] in_hdr_err;
+  wire [                             PORTS-1:0] in_frm_err;
+  wire [                             PORTS-1:0] in_room_drop;
+  wire [                             PORTS-1:0] in_cell;
+  wire [                     PORTS*CLASS_W-1:0] in_class;
+  wire [                             PORTS-1:0] out_cell;
+  wire [                     PORTS*CLASS_W-1:0] out_class;
+  wire [                     PORTS*STAMP_W-1:0] out_latency;
+  wire [                             PORTS-1:0] out_poison;
+  wire [                     PORTS*CLASS_W-1:0] out_poison_class;
+  wire [                             PORTS-1:0] out_flush;
+  wire [                     PORTS*CLASS_W-1:0] out_flush_class;
+  wire [                             PORTS-1:0] ecc_single_vld;
+  wire [                     PORTS*CLASS_W-1:0] ecc_single_class;
+  wire [                             PORTS-1:0] ecc_double_vld;
+  wire [                     PORTS*CLASS_W-1:0] ecc_double_class;
+  wire [                                  31:0] stats_rd_data;
 
   // input side links, index b*CENTERS + j
-  wire [       MODULES*CENTERS-1:0] im_link_vld;
-  wire [       MODULES*CENTERS-1:0] im_link_sop;
-  wire [MODULES*CENTERS*LINK_BITS-1:0] im_link_data;
-  wire [MODULES*CENTERS*CTL_CODE_BITS-1:0] im_link_ctl;
+  wire [                   MODULES*CENTERS-1:0] im_link_vld;
+  wire [                   MODULES*CENTERS-1:0] im_link_sop;
+  wire [         MODULES*CENTERS*LINK_BITS-1:0] im_link_data;
+  wire [     MODULES*CENTERS*CTL_CODE_BITS-1:0] im_link_ctl;
 
   // center side links, index j*MODULES + b (in) and j*MODULES + o (out)
-  wire [       CENTERS*MODULES-1:0] cm_in_vld;
-  wire [       CENTERS*MODULES-1:0] cm_in_sop;
-  wire [CENTERS*MODULES*LINK_BITS-1:0] cm_in_data;
-  wire [CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_in_ctl;
-  wire [       CENTERS*MODULES-1:0] cm_out_vld;
-  wire [       CENTERS*MODULES-1:0] cm_out_sop;
-  wire [CENTERS*MODULES*LINK_BITS-1:0] cm_out_data;
-  wire [CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_out_ctl;
+  wire [                   CENTERS*MODULES-1:0] cm_in_vld;
+  wire [                   CENTERS*MODULES-1:0] cm_in_sop;
+  wire [         CENTERS*MODULES*LINK_BITS-1:0] cm_in_data;
+  wire [     CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_in_ctl;
+  wire [                   CENTERS*MODULES-1:0] cm_out_vld;
+  wire [                   CENTERS*MODULES-1:0] cm_out_sop;
+  wire [         CENTERS*MODULES*LINK_BITS-1:0] cm_out_data;
+  wire [     CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_out_ctl;
 
   // output side links, index o*CENTERS + j
-  wire [       MODULES*CENTERS-1:0] om_in_vld;
-  wire [       MODULES*CENTERS-1:0] om_in_sop;
-  wire [MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
-  wire [MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
+  wire [                   MODULES*CENTERS-1:0] om_in_vld;
+  wire [                   MODULES*CENTERS-1:0] om_in_sop;
+  wire [         MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
+  wire [     MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
 
   // returns
-  wire [       CENTERS*MODULES-1:0] cm_ret_vld;
-  wire [ CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
-  wire [CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
-  wire [MODULES*CENTERS*MODULES-1:0] im_ret_vld;
-  wire [MODULES*CENTERS*MODULES*RET_CI_W-1:0] im_ret_payload;
-  wire [                 PORTS-1:0] om_ret_vld;
-  wire [          PORTS*CM_W-1:0] om_ret_dst;
-  wire [      PORTS*RET_OC_W-1:0] om_ret_payload;
-  wire [ CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_vld;
+  wire [                   CENTERS*MODULES-1:0] cm_ret_vld;
+  wire [             CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
+  wire [          CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
+  wire [           MODULES*CENTERS*MODULES-1:0] im_ret_vld;
+  wire [  MODULES*CENTERS*MODULES*RET_CI_W-1:0] im_ret_payload;
+  wire [                             PORTS-1:0] om_ret_vld;
+  wire [                        PORTS*CM_W-1:0] om_ret_dst;
+  wire [                    PORTS*RET_OC_W-1:0] om_ret_payload;
+  wire [         CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_vld;
   wire [CENTERS*MODULES*MOD_PORTS*RET_OC_W-1:0] cm_oret_payload;
 
   // link transpose
@@ -276,11 +279,11 @@ module flo_top #(
       );
 
       flo_im_disp #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .MODULE_ID   (im)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES),
+          .MODULE_ID(im)
       ) u_im_disp (
           .clk         (clk),
           .rst         (rst),
@@ -309,15 +312,18 @@ module flo_top #(
         assign err_cause[IN_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
             evt_frm_err[port] ? CAUSE_FRAME : (evt_hdr_err[port] ? CAUSE_HEADER : CAUSE_ROOM);
         assign err_port[IN_SOURCE*ERR_PORT_W+:ERR_PORT_W] = GLOBAL[ERR_PORT_W-1:0];
-        assign err_class[IN_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, evt_class[port*CLASS_W+:CLASS_W]};
+        assign err_class[IN_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, evt_class[port*CLASS_W+:CLASS_W]
+        };
         assign err_vld[IM_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
         assign err_cause[IM_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
             ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[IM_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
-            {{(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[port*PORT_W+:PORT_W]};
-        assign err_class[IM_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[port*CLASS_W+:CLASS_W]};
+        assign err_port[IM_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
+          {(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[port*PORT_W+:PORT_W]
+        };
+        assign err_class[IM_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[port*CLASS_W+:CLASS_W]
+        };
       end
     end
   endgenerate
@@ -335,37 +341,37 @@ module flo_top #(
       wire [MODULES*CLASS_W-1:0] ctl_sbe_class;
 
       flo_cm #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
       ) u_cm (
-          .clk          (clk),
-          .rst          (rst),
-          .s_link_vld   (cm_in_vld[cm*MODULES+:MODULES]),
-          .s_link_sop   (cm_in_sop[cm*MODULES+:MODULES]),
-          .s_link_data  (cm_in_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
-          .s_link_ctl   (cm_in_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
-          .m_link_vld   (cm_out_vld[cm*MODULES+:MODULES]),
-          .m_link_sop   (cm_out_sop[cm*MODULES+:MODULES]),
-          .m_link_data  (cm_out_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
-          .m_link_ctl   (cm_out_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
-          .m_ret_vld    (cm_ret_vld[cm*MODULES+:MODULES]),
-          .m_ret_dst    (cm_ret_dst[cm*MODULES*MOD_W+:MODULES*MOD_W]),
+          .clk(clk),
+          .rst(rst),
+          .s_link_vld(cm_in_vld[cm*MODULES+:MODULES]),
+          .s_link_sop(cm_in_sop[cm*MODULES+:MODULES]),
+          .s_link_data(cm_in_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
+          .s_link_ctl(cm_in_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
+          .m_link_vld(cm_out_vld[cm*MODULES+:MODULES]),
+          .m_link_sop(cm_out_sop[cm*MODULES+:MODULES]),
+          .m_link_data(cm_out_data[cm*MODULES*LINK_BITS+:MODULES*LINK_BITS]),
+          .m_link_ctl(cm_out_ctl[cm*MODULES*CTL_CODE_BITS+:MODULES*CTL_CODE_BITS]),
+          .m_ret_vld(cm_ret_vld[cm*MODULES+:MODULES]),
+          .m_ret_dst(cm_ret_dst[cm*MODULES*MOD_W+:MODULES*MOD_W]),
           .m_ret_payload(cm_ret_payload[cm*MODULES*RET_CI_W+:MODULES*RET_CI_W]),
-          .s_ret_vld    (cm_oret_vld[cm*MODULES*MOD_PORTS+:MODULES*MOD_PORTS]),
+          .s_ret_vld(cm_oret_vld[cm*MODULES*MOD_PORTS+:MODULES*MOD_PORTS]),
           .s_ret_payload(cm_oret_payload[cm*MODULES*MOD_PORTS*RET_OC_W+:MODULES*MOD_PORTS*RET_OC_W]),
-          .om_loc_cap   (om_loc_cap),
-          .om_class_cap (om_class_cap),
-          .ecc_sbe_vld  (ecc_sbe_vld),
-          .ecc_dbe_vld  (ecc_dbe_vld),
-          .ecc_port     (ecc_port),
-          .ecc_class    (ecc_class),
-          .ctl_sbe_vld  (ctl_sbe_vld),
-          .ctl_sbe_port (ctl_sbe_port),
+          .om_loc_cap(om_loc_cap),
+          .om_class_cap(om_class_cap),
+          .ecc_sbe_vld(ecc_sbe_vld),
+          .ecc_dbe_vld(ecc_dbe_vld),
+          .ecc_port(ecc_port),
+          .ecc_class(ecc_class),
+          .ctl_sbe_vld(ctl_sbe_vld),
+          .ctl_sbe_port(ctl_sbe_port),
           .ctl_sbe_class(ctl_sbe_class),
-          .fatal_ctl    (cm_fatal_ctl[cm]),
-          .fatal_range  (cm_fatal_range[cm])
+          .fatal_ctl(cm_fatal_ctl[cm]),
+          .fatal_range(cm_fatal_range[cm])
       );
 
       genvar lane;
@@ -375,16 +381,20 @@ module flo_top #(
         assign err_vld[DATA_SOURCE] = ecc_sbe_vld[lane] | ecc_dbe_vld[lane];
         assign err_cause[DATA_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
             ecc_dbe_vld[lane] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[DATA_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
-            {{(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[lane*PORT_W+:PORT_W]};
-        assign err_class[DATA_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[lane*CLASS_W+:CLASS_W]};
+        assign err_port[DATA_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
+          {(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[lane*PORT_W+:PORT_W]
+        };
+        assign err_class[DATA_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[lane*CLASS_W+:CLASS_W]
+        };
         assign err_vld[CTL_SOURCE] = ctl_sbe_vld[lane];
         assign err_cause[CTL_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
-        assign err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
-            {{(ERR_PORT_W - PORT_W) {1'b0}}, ctl_sbe_port[lane*PORT_W+:PORT_W]};
-        assign err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, ctl_sbe_class[lane*CLASS_W+:CLASS_W]};
+        assign err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
+          {(ERR_PORT_W - PORT_W) {1'b0}}, ctl_sbe_port[lane*PORT_W+:PORT_W]
+        };
+        assign err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ctl_sbe_class[lane*CLASS_W+:CLASS_W]
+        };
       end
     end
   endgenerate
@@ -393,30 +403,33 @@ module flo_top #(
   genvar om;
   generate
     for (om = 0; om < MODULES; om = om + 1) begin : g_om
-      wire [          OUT_QUEUES-1:0] head_vld;
-      wire [    OUT_QUEUES*LEN_W-1:0] head_len;
-      wire [           MOD_PORTS-1:0] deq_vld;
-      wire [   MOD_PORTS*CLASS_W-1:0] deq_class;
-      wire [           MOD_PORTS-1:0] deq_drop;
-      wire [           MOD_PORTS-1:0] rd_vld;
-      wire [ MOD_PORTS*CELL_BITS-1:0] rd_data;
-      wire [           MOD_PORTS-1:0] rd_poison;
-      wire [   MOD_PORTS*CLASS_W-1:0] rd_class;
-      wire [   MOD_PORTS*STAMP_W-1:0] rd_stamp;
-      wire [    MOD_PORTS*PORT_W-1:0] rd_src;
-      wire [     MOD_PORTS*LEN_W-1:0] rd_len;
-      wire [             CENTERS-1:0] link_sbe_vld;
-      wire [      CENTERS*PORT_W-1:0] link_sbe_src;
-      wire [     CENTERS*CLASS_W-1:0] link_sbe_class;
-      wire [           MOD_PORTS-1:0] ecc_sbe_vld;
-      wire [           MOD_PORTS-1:0] ecc_dbe_vld;
-      wire [           MOD_PORTS-1:0] cell_out_vld;
-      wire [   MOD_PORTS*CLASS_W-1:0] cell_out_class;
-      wire [   MOD_PORTS*STAMP_W-1:0] cell_out_latency;
-      wire [           MOD_PORTS-1:0] poison_drop_vld;
-      wire [   MOD_PORTS*CLASS_W-1:0] poison_drop_class;
-      wire [           MOD_PORTS-1:0] flush_drop_vld;
-      wire [   MOD_PORTS*CLASS_W-1:0] flush_drop_class;
+      wire [         OUT_QUEUES-1:0] head_vld;
+      wire [   OUT_QUEUES*LEN_W-1:0] head_len;
+      wire [          MOD_PORTS-1:0] deq_vld;
+      wire [  MOD_PORTS*CLASS_W-1:0] deq_class;
+      wire [          MOD_PORTS-1:0] deq_drop;
+      wire [          MOD_PORTS-1:0] rd_vld;
+      wire [MOD_PORTS*CELL_BITS-1:0] rd_data;
+      wire [          MOD_PORTS-1:0] rd_poison;
+      wire [  MOD_PORTS*CLASS_W-1:0] rd_class;
+      wire [  MOD_PORTS*STAMP_W-1:0] rd_stamp;
+      wire [   MOD_PORTS*PORT_W-1:0] rd_src;
+      // the egress charges its deficit from head_len before the read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [    MOD_PORTS*LEN_W-1:0] rd_len;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [            CENTERS-1:0] link_sbe_vld;
+      wire [     CENTERS*PORT_W-1:0] link_sbe_src;
+      wire [    CENTERS*CLASS_W-1:0] link_sbe_class;
+      wire [          MOD_PORTS-1:0] ecc_sbe_vld;
+      wire [          MOD_PORTS-1:0] ecc_dbe_vld;
+      wire [          MOD_PORTS-1:0] cell_out_vld;
+      wire [  MOD_PORTS*CLASS_W-1:0] cell_out_class;
+      wire [  MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+      wire [          MOD_PORTS-1:0] poison_drop_vld;
+      wire [  MOD_PORTS*CLASS_W-1:0] poison_drop_class;
+      wire [          MOD_PORTS-1:0] flush_drop_vld;
+      wire [  MOD_PORTS*CLASS_W-1:0] flush_drop_class;
 
       flo_om #(
           .MOD_PORTS   (MOD_PORTS),
@@ -504,10 +517,12 @@ module flo_top #(
         localparam integer LINK_SOURCE = SRC_OM_LINK + om * CENTERS + lane;
         assign err_vld[LINK_SOURCE] = link_sbe_vld[lane];
         assign err_cause[LINK_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
-        assign err_port[LINK_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
-            {{(ERR_PORT_W - PORT_W) {1'b0}}, link_sbe_src[lane*PORT_W+:PORT_W]};
-        assign err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, link_sbe_class[lane*CLASS_W+:CLASS_W]};
+        assign err_port[LINK_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
+          {(ERR_PORT_W - PORT_W) {1'b0}}, link_sbe_src[lane*PORT_W+:PORT_W]
+        };
+        assign err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, link_sbe_class[lane*CLASS_W+:CLASS_W]
+        };
       end
 
       genvar port;
@@ -516,10 +531,12 @@ module flo_top #(
         assign err_vld[PORT_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
         assign err_cause[PORT_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
             ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[PORT_SOURCE*ERR_PORT_W+:ERR_PORT_W] =
-            {{(ERR_PORT_W - PORT_W) {1'b0}}, rd_src[port*PORT_W+:PORT_W]};
-        assign err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] =
-            {{(ERR_CLASS_W - CLASS_W) {1'b0}}, rd_class[port*CLASS_W+:CLASS_W]};
+        assign err_port[PORT_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
+          {(ERR_PORT_W - PORT_W) {1'b0}}, rd_src[port*PORT_W+:PORT_W]
+        };
+        assign err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
+          {(ERR_CLASS_W - CLASS_W) {1'b0}}, rd_class[port*CLASS_W+:CLASS_W]
+        };
       end
     end
   endgenerate
