@@ -23,7 +23,8 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - The pool is split by class (``CLASS_CAP`` is the class share by
        default), so class 0 always has a loop's worth of pool in every bank.
-     - top-level test ``class0_bound`` (full size, 100,000 cycles, long list)
+     - top-level test ``class0_latency`` (full size, 100,000 cycles, long
+       list, not yet run) and ``class0_latency.short`` at C(4,4,4)
    * - R2
      - A pause on class 2 of port d fills the OM locations of that pair. A
        class-1 line-rate flow to the same port then gets too few credits for
@@ -31,7 +32,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - Same per-class split. CM crosspoint of 36 reserved and 36 pool cells,
        OM crosspoint of 8 and 24.
-     - top-level test ``pause_beside_line_rate``
+     - top-level test ``pause_beside_flow``
    * - R3
      - Free queues pinned to whichever allocator reaches them first land
        unevenly on the links at imbalance factor 1, and overloaded links stay
@@ -40,22 +41,22 @@ now in the design or the reason for none, and the test or run that covers it.
      - Free queues are placed least-loaded CM first. A queue backlogged on a
        shared link while another link of its IM is idle is held until its
        count is 0 and then placed again.
-     - top-level tests ``unbalanced_*`` and ``single_flow_line_rate``;
-       dispatcher unit test ``hold_rule``
+     - top-level tests ``unbalanced.*`` (fail, listed as known issues) and
+       ``single_flow``; dispatcher unit test ``hold_rule``
    * - R4
      - m allocators in series in one slot, each masking, picking a class and
        doing a round robin, take about 3.1 ns at m = 8 against a 2.604 ns clock.
      - serious
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
        so a wavefront step is a first-free-bank pick.
-     - synthesis of ``flo_im_disp`` at m = 8 and m = 16 (not yet run); the
-       zero-load latency test
+     - synthesis of ``flo_im_disp`` at m = 8 and m = 16, which still misses
+       the clock (known issue); the zero-load latency test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier
        allocator with no class-0 work takes a bulk queue from the same bank.
      - minor
      - Two-pass wavefront, class 0 first.
-     - dispatcher unit test ``class0_first``
+     - dispatcher unit test ``class0_beside_bulk``
    * - R6
      - A double error in a cell's control fields makes later stages route,
        charge and return from garbage, and a credit is lost for good.
@@ -63,20 +64,23 @@ now in the design or the reason for none, and the test or run that covers it.
      - Control fields carry their own SECDED, are corrected on arrival and kept
        in control state. Routing, credits and returns use only that state. A
        double error in arriving control fields is fatal.
-     - not written yet
+     - unit tests ``im_buf``, ``cm`` and ``om`` (control-word errors); no
+       top-level injection test yet
    * - R7
      - A poisoned cell fails its check again at every later stage and is
        counted up to three times, and auto-fence can fence a healthy CM.
      - serious
      - Only the stage that sets poison counts the error and reports it.
-     - not written yet
+     - unit tests ``im_buf``, ``cm`` and ``om`` (cells arriving poisoned are
+       not counted again); no top-level test yet
    * - R8
      - A fence request reaches an IM one slot after a grant to that CM. The
        fence is declared while the cell is on the link.
      - serious
      - Fenced only when every IM reports the drain past its grant stage and
        all its credit counts for that CM at zero.
-     - protocol model; fence tests not written yet (fence not built)
+     - protocol model ``protocol.m``; dispatcher unit test
+       ``fence_with_grants_in_flight``
    * - R9
      - Reset ends while the upstream still holds the second beat of a cell,
        which is then taken as a header and misframes the port for good.
@@ -89,7 +93,8 @@ now in the design or the reason for none, and the test or run that covers it.
        read-during-write result is undefined.
      - minor
      - Address-match bypass returns the new entry.
-     - not written yet (multicast not built past the IM)
+     - ingress unit test ``ingress`` (commit on every cycle of a multicast
+       storm)
    * - R11
      - After reset the group table holds garbage, so a multicast to an
        uncommitted group goes to arbitrary ports.
@@ -102,17 +107,17 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - The started cell finishes under AXI rules and the flush discards the
        rest.
-     - not written yet (flush not built)
+     - egress unit test ``egress`` (flush under a stalled second beat)
    * - R13
      - The memory total left out check bits and control words.
      - minor
      - Both the data and the physical totals are stated.
-     - the memory table of the design manual
+     - the storage table of the design manual
    * - R14
      - The IM pool was 32 cells short of 2,048 per module.
      - minor
      - IM bank of 516 cells (260 reserved, 256 pool).
-     - the bank depths in ``flo_defs.vh``, checked at elaboration
+     - the bank depths in ``flo_defs.vh`` (``IM_DEPTH``)
    * - S1
      - The old availability contract let a cell start in cycle t only on the
        bit of cycle t, with bits two cycles behind. A scheduler with
@@ -124,20 +129,25 @@ now in the design or the reason for none, and the test or run that covers it.
        promises room for every cell that can start within the lag, and an
        empty location still takes one unaccounted cell into its reserved
        cell.
-     - top-level tests run the upstream model at lag 2 (registered) and lag 0
+     - top-level tests run the upstream model at lag 2 and lag 0 and check
+       every start against the contract (``uniform``, ``uniform.lag0``,
+       ``pool_cap_pause``)
    * - S2
      - Flushing a dead port hangs if ``tready`` stopped in the middle of a
        cell, because the started cell must finish before discarding starts.
      - serious
      - The offered cell stays in the output register while the discards
        behind it proceed.
-     - not written yet (flush not built)
+     - egress unit test ``egress``
    * - S3
      - Two line-rate flows from two IMs to two ports of one OM pin to the same
        CM and share one CM-to-OM link at half rate for good.
      - serious
-     - see the dispatcher's placement rules
-     - not written yet
+     - A pinned queue that stays backlogged without credit at its CM while
+       another CM has credit is held, and its old CM is avoided at the next
+       placement.
+     - dispatcher unit test ``stalled_link_moves`` (passes at m = 4, misses
+       its bound at m = 8)
    * - S4
      - A paused pair takes a whole class share of an IM bank, because
        ``LOC_CAP`` equalled ``CLASS_CAP``, and throttles other flows of its
@@ -150,11 +160,16 @@ now in the design or the reason for none, and the test or run that covers it.
      - Two passes of m serial steps each need 8 cycles at m/4 steps per cycle,
        which would lengthen the IM-CM credit loop past its 10 credits.
      - serious
-     - see the dispatcher's pipeline
-     - not written yet
+     - A wavefront step is a diagonal of two gate levels, so both passes fit
+       the five-cycle allocation. Synthesis still misses the clock in the
+       stage that runs the class-0 pass.
+     - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
+       (misses by 268 ps, known issue)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
      - serious
-     - see the dispatcher's placement rules
-     - not written yet
+     - A free queue that has waited 16 slots takes its least-loaded link
+       ahead of pinned queues of its class.
+     - dispatcher unit test ``free_beside_pinned`` (the wait does not yet
+       build up in that test)
