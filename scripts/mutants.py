@@ -183,7 +183,8 @@ def run_row(row, build, tests):
         return row, problem
     unit_list = os.path.join("rtl", row["unit"], "files.f")
     lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "+incdir+rtl/include", "-f", unit_list],
+        ["verilator", "--lint-only", "-Wno-fatal", "+incdir+rtl/include",
+         "-f", "rtl/common/files.f", "-f", unit_list],
         cwd=folder, capture_output=True, text=True)
     if lint.returncode != 0:
         return row, "does not build"
