@@ -14,3 +14,10 @@ elab-top:
 	    --lists $(BUILD)/elab/flo_top_
 	gatesyn lint --top flo_top --rules chip --no-latches -I $(INCDIR) -f $(TOP_LIST) \
 	    -G MOD_PORTS=4 -G CENTERS=4 -G MODULES=4 -G CLASSES=2
+
+# every tool a ci target calls must be on the path; a missing one fails
+.PHONY: tools-check
+tools-check:
+	@for tool in poppy gatesyn verilator slang; do \
+	    command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
