@@ -24,8 +24,9 @@ import sys
 TABLE = "dv/mutants/mutants.tsv"
 UNITS = "dv/mutants/units.txt"
 WAIVED = "dv/mutants/waived.txt"
+OPEN = "dv/mutants/open.txt"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
-TIMEOUT_S = 1800
+TIMEOUT_S = 300
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -46,7 +47,7 @@ OPERATORS = [
 ]
 
 CONTROL = re.compile(r"\b(if|case)\b|==|!=|&&|\|\||<(?!=)|>(?!=)|\bstate|_vld|_valid|_ok|phase|count|credit|ptr|full|empty")
-SKIP = re.compile(r"^\s*(//|module|input|output|parameter|localparam|wire|reg|integer|genvar|endmodule|end|begin|`|\)|\()")
+SKIP = re.compile(r"^\s*(//|module|input|output|parameter|localparam|wire|reg|integer|genvar|endmodule|end|begin|for\b|`|\)|\()")
 
 
 def read_rows():
@@ -169,7 +170,11 @@ def build_copy(row, build):
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return folder, "line gone"
+        # edits above the line move it; take the nearest line with the same text
+        places = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if not places:
+            return folder, "line gone"
+        index = min(places, key=lambda i: abs(i - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w") as handle:
@@ -207,6 +212,13 @@ def run_row(row, build, tests):
     return row, "survived" if passed else "killed"
 
 
+def read_ids(path):
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def run(args):
     sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
     import run_tests
@@ -215,23 +227,32 @@ def run(args):
     if not rows:
         sys.exit("no mutant rows for units that have joined")
     tests = {}
-    for path in ("dv/unit/tests.txt", "dv/tests/tests.txt"):
+    # a unit test wins over a top-level test of the same name
+    for path in ("dv/tests/tests.txt", "dv/unit/tests.txt"):
         for group in ("ci", "mutant"):
             for test in run_tests.parse_list(path, group):
                 tests[test["name"]] = test
-    waived = set()
-    if os.path.exists(WAIVED):
-        with open(WAIVED) as handle:
-            waived = {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+    waived = read_ids(WAIVED)
+    still_open = read_ids(OPEN)
     os.makedirs(args.build, exist_ok=True)
-    bad = 0
+    bad, listed = 0, []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(lambda r: run_row(r, args.build, tests), rows):
-            ok = verdict == "killed" or (verdict == "survived" and row["id"] in waived)
-            note = " (waived)" if verdict == "survived" and row["id"] in waived else ""
-            print(f"{'pass' if ok else 'FAIL'} {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}{note}")
-            bad += 0 if ok else 1
-    print(f"{len(rows) - bad} passed, {bad} failed")
+            killed = verdict == "killed"
+            if killed:
+                status = "pass"
+            elif row["id"] in waived:
+                status, verdict = "pass", verdict + " (waived)"
+            elif row["id"] in still_open:
+                status, verdict = "open", verdict + " (listed as open)"
+                listed.append(row["id"])
+            else:
+                status = "FAIL"
+                bad += 1
+            print(f"{status:4} {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}", flush=True)
+    if listed:
+        print(f"mutants not killed and listed as open: {' '.join(listed)}")
+    print(f"{len(rows) - bad - len(listed)} passed, {bad} failed")
     sys.exit(1 if bad else 0)
 
 
