@@ -83,8 +83,8 @@ EQ_DIR = $(abspath $(BUILD))/eq/$(PNR_NAME).$(EQ_NETLIST)
 EQ_LIBS = $(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)
 EQ_SOURCE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_NETLIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v)
 
-.PHONY: eqcheck
-eqcheck:
+.PHONY: equiv
+equiv:
 	@test -f $(EQ_SOURCE) || { echo "eqcheck: no netlist $(EQ_SOURCE), run make pnr first"; exit 1; }
 	@rm -rf $(EQ_DIR); mkdir -p $(EQ_DIR)/in
 	@gatesyn ref --top $(PNR_TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(FLO_MACROS)) \
