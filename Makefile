@@ -11,7 +11,7 @@ include tools/flow.mk
 
 TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
-VERILATOR_LINT := verilator --lint-only -Wall -Wno-DECLFILENAME +incdir+$(INCDIR)
+VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
 .PHONY: all ci lint lint-top test test-long elab model mutants mutants-draw clean
 
@@ -19,11 +19,11 @@ all: ci
 
 ci: lint test elab mutants
 
-# lint: every shipped build, both linters
+# lint: both shipped builds in slang, the reduced one in Verilator, which
+# runs out of memory on the full-size build (a listed known issue)
 lint: lint-top
 
 lint-top:
-	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top
 	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
 	slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top
 	slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2

@@ -260,3 +260,46 @@ CM-OM-CM credit loop                   14 cycles   1 reserved and 6 class-share 
 link rate                              192 Mc/s    one cell per two cycles at 384 MHz
 logic per cycle                        2.604 ns    about two 32-bit adds at the slow corner
 =====================================  ==========  ==================================================
+
+Stage latencies
+---------------
+
+The stages are built to the cycle counts below, measured in the unit tests
+and at the top level. Cycle 0 is the cycle in which the first beat of a cell
+is accepted at its input port.
+
+=======================================================  =====================
+Step                                                     Cycles
+=======================================================  =====================
+header to admission request (``adm_vld``)                1
+second beat to bank write                                1 or 2, next write cycle
+bank write to dispatcher (``enq_vld``)                   1
+``enq_vld`` to grant (``gnt_vld``)                       5
+grant to first beat on the CM link                       3
+first beat into the CM to first beat out                 6
+first beat into the OM to first beat on ``m_axis``       7
+credit return issued to delivered (``flo_credit``)       2
+return at the dispatcher to the first grant it allows    5 or 6
+=======================================================  =====================
+
+A class-0 cell at zero load leaves its output port 24 to 25 cycles after its
+first beat was accepted, at every size tested, C(8,8,8) included.
+
+Dispatcher pipeline
+-------------------
+
+The dispatcher runs four stages over two slots, and a new matching starts
+every slot. Stage A picks, in a write cycle, a candidate queue per bank, class
+and center module from the registered tables. Stage B corrects the candidates
+for the matching still in flight and runs the class-0 pass. Stage C runs the
+pass for the other classes and selects the granted queue of each bank. Stage
+D updates the pin table, the queue counts and the credit counters and
+registers the grants. Each pass has a sub-pass for pinned queues and one for
+free queues, and each sub-pass is a wrapped wavefront of m diagonal steps of
+about two gate levels, with the links ordered by load.
+
+A pinned, backlogged queue whose center module has had no credit for it while
+another in-service module had credit is held after ``HOLD_SLOTS`` slots and
+avoids its old module at its next placement. A free queue that has waited
+``URGENT_SLOTS`` slots takes its least-loaded link ahead of pinned queues of
+its class.
