@@ -223,13 +223,18 @@ entries of ``PORTS`` bits and a valid flag, which reset clears. A cell for an
 invalid group or a group with no members is a header error. Every member port
 receives exactly one copy, in the order of (source port, class). The table is
 written through the ``GROUP_*`` registers: software writes the index and the
-bitmap into shadow registers, then a commit writes the whole entry and sets it
-valid in one cycle. A cell whose header is accepted in the commit cycle or
-later uses the new entry. A cell accepted before it uses the old one. No cell
-sees a mix.
+bitmap into shadow registers, then a write of 1 to ``GROUP_CMD`` commits the
+whole entry and sets it valid in one cycle. The commit cycle is the cycle
+after the access phase of that write. A cell whose header is accepted in the
+commit cycle or later uses the new entry. A cell accepted before it, the
+access cycle included, uses the old one. No cell sees a mix. An invalidation
+takes effect the same way.
 
 Multicast availability works as unicast with one location per (source port,
-class). A paused member holds back multicast of its own class only.
+class). A paused member holds back multicast of its own class only: while
+the pause lasts, multicast cells of that class can stall for every member,
+because a cell leaves a stage only when all its members have room, while
+unicast and the multicast of other classes are not affected.
 
 Fence and flush
 ---------------
@@ -407,7 +412,7 @@ Outcomes of requests that meet
 ==========================================  =====================================================
 Requests in one cycle                       Outcome
 ==========================================  =====================================================
-group commit and a header of that group     the cell uses the new entry
+group commit and a header of that group     in the commit cycle, the cell uses the new entry
 counter read and increment                  the read returns the old value, the increment is kept
 counter write and increment                 the counter is 0 afterwards
 ``INT_RAW`` clear and a new event           the bit stays set
