@@ -21,6 +21,8 @@ extern "C" {
 #define HISTORY 16
 #define MAX_GENERATORS 160
 #define MAX_SPECIAL 64
+#define MAX_GROUPS 1024
+#define GROUP_VERSIONS 4
 #define NONE (-1)
 
 #define HDR_DEST_MASK 0x3FFull
@@ -57,14 +59,15 @@ enum {
     STATE_DISCARDED,
     STATE_LOST,
     STATE_DROPPED,
-    STATE_NEVER_SENT
+    STATE_NEVER_SENT,
+    STATE_FLUSHED
 };
 
 /* ingress framing states */
 enum { FRAME_FIRST, FRAME_SECOND, FRAME_DISCARD };
 
 /* generator kinds */
-enum { GEN_BERNOULLI, GEN_FLOW };
+enum { GEN_BERNOULLI, GEN_FLOW, GEN_MULTICAST };
 
 /* counters read back by the testbench */
 enum {
@@ -95,7 +98,14 @@ enum {
     COUNT_BYTES_PAIR,
     COUNT_BLOCKED,
     COUNT_STARVED,
-    COUNT_DROP_ROOM
+    COUNT_DROP_ROOM,
+    COUNT_DROP_FLUSH,
+    COUNT_FLUSHED,
+    COUNT_FLUSHABLE,
+    COUNT_DELIVERED_MC_PAIR,
+    COUNT_OFFERED_MC_PAIR,
+    COUNT_MC_COPIES,
+    COUNT_OWED_PAIR
 };
 
 typedef struct {
@@ -114,6 +124,12 @@ typedef struct {
     uint8_t legal;
     uint8_t multicast;
     uint8_t group_ok;
+    uint8_t flushable;
+    uint8_t copies;
+    uint8_t counted;
+    uint16_t group;
+    int32_t parent;
+    int32_t first_copy;
 } cell_t;
 
 typedef struct {
@@ -161,6 +177,7 @@ typedef struct {
     int frame_index;
     uint64_t frame_header;
     int frame_legal;
+    int frame_start;
     int32_t last_start[MAX_PORTS * MAX_CLASSES + MAX_CLASSES];
     /* output side */
     int out_state;
@@ -173,6 +190,8 @@ typedef struct {
     long hdr_err_since_reset;
     long frame_err_since_reset;
     uint32_t seq[MAX_PORTS * MAX_CLASSES];
+    uint32_t mc_seq[MAX_CLASSES];
+    long mc_owed;
 } port_t;
 
 typedef struct {
@@ -215,8 +234,25 @@ static struct {
     int leak_flagged[MAX_PORTS];
 
     /* group table hook for multicast */
-    uint8_t group_valid[1024];
-    uint64_t group_map[1024];
+    uint8_t group_valid[MAX_GROUPS];
+    uint64_t group_map[MAX_GROUPS];
+
+    /* commits as the block sees them, the newest last, each from its commit cycle on */
+    struct {
+        int since;
+        uint8_t valid;
+        uint64_t map;
+    } group_version[MAX_GROUPS][GROUP_VERSIONS];
+    uint8_t group_versions[MAX_GROUPS];
+    list_t mcflow[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+
+    /* flush */
+    uint8_t flush_on[MAX_PORTS];
+    long drop_flush[MAX_PORTS * MAX_CLASSES];
+    long flushed, flushable;
+    long delivered_mc_pair[MAX_PORTS * MAX_CLASSES];
+    long offered_mc_pair[MAX_PORTS * MAX_CLASSES];
+    long mc_copies;
 
     /* measurement window */
     int window_low, window_high;
@@ -326,7 +362,7 @@ static int32_t id_from_word(uint64_t word, uint64_t magic)
 
 /* cells */
 
-static int32_t cell_new(int src, int dst, int cls, int kind)
+static int32_t cell_alloc(void)
 {
     if (m.ncells == m.cap_cells) {
         m.cap_cells = m.cap_cells ? m.cap_cells * 2 : 65536;
@@ -337,8 +373,16 @@ static int32_t cell_new(int src, int dst, int cls, int kind)
         }
     }
     int32_t id = m.ncells++;
+    memset(&m.cells[id], 0, sizeof(cell_t));
+    m.cells[id].parent = NONE;
+    m.cells[id].first_copy = NONE;
+    return id;
+}
+
+static int32_t cell_new(int src, int dst, int cls, int kind)
+{
+    int32_t id = cell_alloc();
     cell_t *c = &m.cells[id];
-    memset(c, 0, sizeof *c);
     c->src = (uint8_t)src;
     c->dst = (uint8_t)dst;
     c->cls = (uint8_t)cls;
@@ -375,6 +419,47 @@ static int32_t cell_new(int src, int dst, int cls, int kind)
     h |= dest | (mc << HDR_MC_BIT) | (cls_field << HDR_CLASS_LSB) | (len << HDR_LEN_LSB);
     c->header = h;
     return id;
+}
+
+static int32_t cell_new_multicast(int src, int group, int cls)
+{
+    int32_t id = cell_new(src, 0, cls, KIND_GOOD);
+    cell_t *c = &m.cells[id];
+    m.port[src].seq[uc_location(0, cls)]--;
+    c->seq = m.port[src].mc_seq[cls]++;
+    c->multicast = 1;
+    c->group = (uint16_t)group;
+    c->header = (c->header & ~HDR_DEST_MASK) | (uint64_t)(group & HDR_DEST_MASK) | (1ull << HDR_MC_BIT);
+    return id;
+}
+
+static uint64_t port_mask(void) { return m.ports >= 64 ? ~0ull : (1ull << m.ports) - 1; }
+
+static void group_commit(int index, int valid, uint64_t map, int since)
+{
+    if (index < 0 || index >= MAX_GROUPS) return;
+    map &= port_mask();
+    if (map == 0) valid = 0;
+    int n = m.group_versions[index];
+    if (n == GROUP_VERSIONS) {
+        memmove(&m.group_version[index][0], &m.group_version[index][1], sizeof m.group_version[index][0] * (GROUP_VERSIONS - 1));
+        n--;
+    }
+    m.group_version[index][n].since = since;
+    m.group_version[index][n].valid = (uint8_t)valid;
+    m.group_version[index][n].map = valid ? map : 0;
+    m.group_versions[index] = (uint8_t)(n + 1);
+    m.group_valid[index] = (uint8_t)valid;
+    m.group_map[index] = valid ? map : 0;
+}
+
+/* member set of a group for a header accepted in cycle t, 0 when invalid */
+static uint64_t group_lookup(int index, int t)
+{
+    if (index < 0 || index >= MAX_GROUPS) return 0;
+    for (int v = m.group_versions[index] - 1; v >= 0; v--)
+        if (m.group_version[index][v].since <= t) return m.group_version[index][v].map;
+    return 0;
 }
 
 static void list_push(list_t *l, int32_t id, int flow_link)
@@ -424,6 +509,21 @@ static void enqueue_good(int src, int dst, int cls)
     if (in_window()) {
         m.offered++;
         m.offered_pair[loc]++;
+    }
+}
+
+static void enqueue_multicast(int src, int group, int cls)
+{
+    port_t *p = &m.port[src];
+    int32_t id = cell_new_multicast(src, group, cls);
+    int loc = m.ports * m.classes + cls;
+    if (p->voq[loc].count == 0) p->nonempty[cls]++;
+    list_push(&p->voq[loc], id, 0);
+    m.backlog++;
+    if (in_window()) {
+        uint64_t map = group_lookup(group, m.now);
+        for (int d = 0; d < m.ports; d++)
+            if (map >> d & 1) m.offered_mc_pair[d * m.classes + cls]++;
     }
 }
 
@@ -485,7 +585,7 @@ static int header_location(uint64_t h, int *loc, int *cls)
     return 1;
 }
 
-static int header_ok(uint64_t h)
+static int header_ok(uint64_t h, uint64_t map)
 {
     int dest = (int)(h & HDR_DEST_MASK);
     int c = (int)((h >> HDR_CLASS_LSB) & 3);
@@ -494,7 +594,7 @@ static int header_ok(uint64_t h)
     if (!mc && dest >= m.ports) return 0;
     if (c >= m.classes) return 0;
     if (len == 0 || len > MAX_PAYLOAD) return 0;
-    if (mc && (dest >= 1024 || !m.group_valid[dest] || m.group_map[dest] == 0)) return 0;
+    if (mc && (dest >= MAX_GROUPS || map == 0)) return 0;
     return 1;
 }
 
@@ -566,8 +666,94 @@ static void admit(int port, int32_t id, int legal)
         m.pending++;
     else
         m.illegal++;
+    if (legal && m.flush_on[c->dst]) {
+        c->flushable = 1;
+        m.pending--;
+        m.flushable++;
+    }
     list_push(&m.flow[flow_index(port, c->dst, c->cls)], id, 1);
     oq_push(c->dst, c->cls, c->start);
+}
+
+/* one copy per member, each queued on its own (source, member, class) list */
+static void admit_multicast(int port, int32_t id, int legal, uint64_t map)
+{
+    int32_t first = m.ncells;
+    int copies = 0;
+    for (int d = 0; d < m.ports; d++) {
+        if (!(map >> d & 1)) continue;
+        int32_t copy = cell_alloc();
+        m.cells[copy] = m.cells[id];
+        cell_t *e = &m.cells[copy];
+        e->dst = (uint8_t)d;
+        e->parent = id;
+        e->first_copy = NONE;
+        e->state = STATE_ACCEPTED;
+        e->legal = (uint8_t)legal;
+        e->flushable = (uint8_t)(legal && m.flush_on[d]);
+        if (!legal)
+            m.illegal++;
+        else if (e->flushable)
+            m.flushable++;
+        else
+            m.pending++;
+        list_push(&m.mcflow[flow_index(port, d, e->cls)], copy, 1);
+        oq_push(d, e->cls, e->start);
+        copies++;
+    }
+    cell_t *c = &m.cells[id];
+    if (legal) m.cells_in[port * m.classes + c->cls]++;
+    c->state = STATE_ACCEPTED;
+    c->legal = (uint8_t)legal;
+    c->first_copy = first;
+    c->copies = (uint8_t)copies;
+    c->counted = 0;
+    m.accepted++;
+    m.port[port].mc_owed++;
+}
+
+/* a copy has left, was flushed or was found dropped */
+static void copy_done(int32_t copy)
+{
+    int32_t parent = m.cells[copy].parent;
+    if (parent == NONE) return;
+    cell_t *c = &m.cells[parent];
+    if (++c->counted == c->copies) m.port[c->src].mc_owed--;
+}
+
+static void uncount(const cell_t *e)
+{
+    if (!e->legal)
+        m.illegal--;
+    else if (e->flushable)
+        m.flushable--;
+    else
+        m.pending--;
+}
+
+static void flush_one(int32_t id)
+{
+    cell_t *e = &m.cells[id];
+    uncount(e);
+    e->state = STATE_FLUSHED;
+    m.drop_flush[e->dst * m.classes + e->cls]++;
+    m.flushed++;
+    copy_done(id);
+}
+
+/* an entry skipped by a later delivery, or left at the end, that was started against the contract */
+static void room_dropped(int32_t id)
+{
+    cell_t *e = &m.cells[id];
+    uncount(e);
+    e->state = STATE_DROPPED;
+    copy_done(id);
+    if (e->parent != NONE) {
+        if (m.cells[e->parent].group_ok) return;
+        m.cells[e->parent].group_ok = 1;
+    }
+    m.room_drops++;
+    m.drop_room[e->src * m.classes + e->cls]++;
 }
 
 static void discard(int32_t id)
@@ -590,6 +776,7 @@ static void ingress_beat(int port, const beat_t *b)
             p->last_start[loc] = m.now;
         }
         if (b->index == 0) c->start = m.now;
+        p->frame_start = m.now;
         if (b->last) {
             p->frame_err++;
             p->frame_err_since_reset++;
@@ -603,7 +790,7 @@ static void ingress_beat(int port, const beat_t *b)
         p->frame_legal = legal;
         break;
     }
-    case FRAME_SECOND:
+    case FRAME_SECOND: {
         if (!b->last) {
             p->frame_err++;
             p->frame_err_since_reset++;
@@ -612,7 +799,9 @@ static void ingress_beat(int port, const beat_t *b)
             break;
         }
         p->frame_state = FRAME_FIRST;
-        if (!header_ok(p->frame_header)) {
+        uint64_t map = 0;
+        if ((p->frame_header >> HDR_MC_BIT) & 1) map = group_lookup((int)(p->frame_header & HDR_DEST_MASK), p->frame_start);
+        if (!header_ok(p->frame_header, map)) {
             p->hdr_err++;
             p->hdr_err_since_reset++;
             if (p->frame_index == 0) discard(p->frame_id);
@@ -622,12 +811,12 @@ static void ingress_beat(int port, const beat_t *b)
             fail("port %d: model cannot predict a cell made of beats of two cells", port);
             break;
         }
-        if (c->multicast) {
-            fail("port %d: multicast admission is not modelled yet", port);
-            break;
-        }
-        admit(port, b->id, p->frame_legal);
+        if (c->multicast)
+            admit_multicast(port, b->id, p->frame_legal, map);
+        else
+            admit(port, b->id, p->frame_legal);
         break;
+    }
     default:
         if (b->last) p->frame_state = FRAME_FIRST;
         break;
@@ -703,13 +892,13 @@ static void schedule_port(int port)
     for (int cls = 0; cls < m.classes; cls++) {
         if (!p->nonempty[cls]) continue;
         waiting = 1;
-        for (int k = 0; k < m.ports; k++) {
-            int d = (p->rr[cls] + k) % m.ports;
-            int loc = uc_location(d, cls);
+        for (int k = 0; k <= m.ports; k++) {
+            int d = (p->rr[cls] + k) % (m.ports + 1);
+            int loc = d == m.ports ? m.ports * m.classes + cls : uc_location(d, cls);
             if (!p->voq[loc].count || !sched_allowed(port, loc, cls)) continue;
             int32_t id = list_pop(&p->voq[loc], 0);
             if (p->voq[loc].count == 0) p->nonempty[cls]--;
-            p->rr[cls] = (d + 1) % m.ports;
+            p->rr[cls] = (d + 1) % (m.ports + 1);
             push_cell_beats(p, id);
             return;
         }
@@ -727,6 +916,10 @@ static void generate(void)
         if (m.now < gen->start || (gen->stop >= 0 && m.now >= gen->stop)) continue;
         for (int src = 0; src < m.ports; src++) {
             if (gen->src >= 0 && gen->src != src) continue;
+            if (gen->kind == GEN_MULTICAST) {
+                if (gen->load >= 1.0 || rng_unit() < gen->load) enqueue_multicast(src, gen->dst, gen->class_low);
+                continue;
+            }
             if (gen->kind == GEN_FLOW) {
                 if (gen->load >= 1.0 || rng_unit() < gen->load) enqueue_good(src, gen->dst, gen->class_low);
                 continue;
@@ -778,13 +971,41 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
     }
     cell_t *c = &m.cells[id];
     static const char *state_names[] = {"never started", "not accepted", "accepted", "already delivered",
-                                        "discarded by the ingress", "lost in a reset", "dropped", "never sent"};
+                                        "discarded by the ingress", "lost in a reset", "dropped", "never sent",
+                                        "flushed"};
     if (c->state != STATE_ACCEPTED) {
-        fail("port %d: cell %d (src %d dst %d class %d seq %u) delivered but it was %s", port, id, c->src, c->dst,
-             c->cls, c->seq, state_names[c->state]);
+        fail("port %d: cell %d (src %d dst %d class %d seq %u%s) delivered but it was %s", port, id, c->src,
+             c->multicast ? c->group : c->dst, c->cls, c->seq, c->multicast ? " multicast" : "",
+             state_names[c->state]);
         return;
     }
-    if (c->dst != port) fail("port %d: cell %d for port %d delivered here (src %d class %d)", port, id, c->dst, c->src, c->cls);
+
+    /* the entry this delivery settles: the cell, or its copy for this port */
+    int32_t entry = id;
+    list_t *flow;
+    if (c->multicast) {
+        entry = NONE;
+        for (int k = 0; k < c->copies; k++)
+            if (m.cells[c->first_copy + k].dst == port) entry = c->first_copy + k;
+        if (entry == NONE) {
+            uint64_t map = 0;
+            for (int k = 0; k < c->copies; k++) map |= 1ull << m.cells[c->first_copy + k].dst;
+            fail("port %d: multicast cell %d (src %d group %d class %d seq %u, accepted cycle %d) delivered outside "
+                 "its member set %llx",
+                 port, id, c->src, c->group, c->cls, c->seq, c->start, (unsigned long long)map);
+            return;
+        }
+        if (m.cells[entry].state != STATE_ACCEPTED) {
+            fail("port %d: copy of multicast cell %d (src %d group %d class %d seq %u) delivered but it was %s", port,
+                 id, c->src, c->group, c->cls, c->seq, state_names[m.cells[entry].state]);
+            return;
+        }
+        flow = &m.mcflow[flow_index(c->src, port, c->cls)];
+    } else {
+        if (c->dst != port)
+            fail("port %d: cell %d for port %d delivered here (src %d class %d)", port, id, c->dst, c->src, c->cls);
+        flow = &m.flow[flow_index(c->src, c->dst, c->cls)];
+    }
 
     uint64_t expect[CELL_WORDS64];
     cell_words_expected(id, expect);
@@ -792,48 +1013,59 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
         uint64_t seen = w < 8 ? beat_word(beat0, w) : beat_word(beat1, w - 8);
         if (seen != expect[w]) {
             fail("port %d: cell %d (src %d dst %d class %d seq %u) word %d expected %016llx seen %016llx", port, id,
-                 c->src, c->dst, c->cls, c->seq, w, (unsigned long long)expect[w], (unsigned long long)seen);
+                 c->src, c->multicast ? c->group : c->dst, c->cls, c->seq, w, (unsigned long long)expect[w],
+                 (unsigned long long)seen);
             break;
         }
     }
 
-    /* order within (source, destination, class) */
-    list_t *flow = &m.flow[flow_index(c->src, c->dst, c->cls)];
-    while (flow->head != NONE && flow->head != id) {
+    /* order within (source, destination, class), multicast copies apart from unicast */
+    while (flow->head != NONE && flow->head != entry) {
         int32_t early = list_pop(flow, 1);
         cell_t *e = &m.cells[early];
-        if (e->legal) {
-            fail("flow src %d dst %d class %d: seq %u delivered while seq %u (accepted cycle %d) is missing", c->src,
-                 c->dst, c->cls, c->seq, e->seq, e->start);
+        if (e->flushable) {
+            flush_one(early);
+        } else if (e->legal) {
+            fail("flow src %d dst %d class %d%s: seq %u delivered while seq %u (accepted cycle %d) is missing", c->src,
+                 port, c->cls, c->multicast ? " multicast" : "", c->seq, e->seq, e->start);
+            uncount(e);
             e->state = STATE_LOST;
-            m.pending--;
+            copy_done(early);
         } else {
-            e->state = STATE_DROPPED;
-            m.room_drops++;
-            m.drop_room[e->src * m.classes + e->cls]++;
-            m.illegal--;
+            room_dropped(early);
         }
     }
-    if (flow->head != id) {
-        fail("flow src %d dst %d class %d: seq %u not in its pending list", c->src, c->dst, c->cls, c->seq);
+    if (flow->head != entry) {
+        fail("flow src %d dst %d class %d: seq %u not in its pending list", c->src, port, c->cls, c->seq);
         return;
     }
     list_pop(flow, 1);
-    c->state = STATE_DELIVERED;
+    cell_t *e = &m.cells[entry];
+    e->state = STATE_DELIVERED;
+    uncount(e);
+    copy_done(entry);
     /* a cell started against the contract shows it was admitted only by leaving */
-    if (!c->legal) m.cells_in[c->src * m.classes + c->cls]++;
-    if (c->legal)
-        m.pending--;
-    else
-        m.illegal--;
+    if (!e->legal) {
+        if (e->parent == NONE)
+            m.cells_in[c->src * m.classes + c->cls]++;
+        else if (!c->group_ok) {
+            c->group_ok = 1;
+            m.cells_in[c->src * m.classes + c->cls]++;
+        }
+    }
+    m.delivered_total++;
+    m.cells_out[port * m.classes + c->cls]++;
+    if (c->multicast) {
+        m.mc_copies++;
+        if (in_window()) m.delivered_mc_pair[port * m.classes + c->cls]++;
+        return;
+    }
 
     long latency = c->offer - c->start;
     if (latency > m.lat_max[c->cls]) m.lat_max[c->cls] = latency;
     if (latency < m.lat_min[c->cls]) m.lat_min[c->cls] = latency;
     m.lat_sum[c->cls] += (double)latency;
     m.lat_cells[c->cls]++;
-    m.delivered_total++;
-    m.cells_out[port * m.classes + c->cls]++;
     if (in_window()) {
         m.delivered++;
         m.delivered_pair[c->dst * m.classes + c->cls]++;
@@ -917,9 +1149,15 @@ static void block_reset(void)
             m.lost_reset++;
         }
     }
-    for (int i = 0; i < m.ports * m.ports * m.classes; i++) list_clear(&m.flow[i]);
+    for (int i = 0; i < m.ports * m.ports * m.classes; i++) {
+        list_clear(&m.flow[i]);
+        list_clear(&m.mcflow[i]);
+    }
     m.pending = 0;
     m.illegal = 0;
+    m.flushable = 0;
+    memset(m.flush_on, 0, sizeof m.flush_on);
+    memset(m.drop_flush, 0, sizeof m.drop_flush);
     memset(m.cells_in, 0, sizeof m.cells_in);
     memset(m.cells_out, 0, sizeof m.cells_out);
     memset(m.drop_room, 0, sizeof m.drop_room);
@@ -931,8 +1169,10 @@ static void block_reset(void)
         p->frame_id = NONE;
         p->out_state = 0;
         p->out_id = NONE;
+        p->mc_owed = 0;
     }
     memset(m.group_valid, 0, sizeof m.group_valid);
+    memset(m.group_versions, 0, sizeof m.group_versions);
 }
 
 /*
@@ -965,6 +1205,7 @@ static void check_empty_locations(int cycle)
             int loc = m.ports * m.classes + p;
             if (m.port[g].last_start[loc] >= cycle - QUIET_CYCLES) quiet = 0;
         }
+        owed += (int)m.port[g].mc_owed;
         if (owed || !quiet || m.leak_flagged[g]) continue;
         for (int p = 0; p < m.classes; p++) {
             if (avail_pool(cycle, g, p)) continue;
@@ -1007,7 +1248,10 @@ void flo_model_init(int mod_ports, int centers, int modules, int classes, int up
         p->frame_id = NONE;
         p->out_id = NONE;
     }
-    for (int i = 0; i < m.ports * m.ports * m.classes; i++) list_clear(&m.flow[i]);
+    for (int i = 0; i < m.ports * m.ports * m.classes; i++) {
+        list_clear(&m.flow[i]);
+        list_clear(&m.mcflow[i]);
+    }
     for (int p = 0; p < MAX_CLASSES; p++) m.lat_min[p] = 0x7FFFFFFF;
     for (int i = 0; i < MAX_PORTS * MAX_CLASSES; i++) m.pause_last[i] = NONE;
     m.last_reset = NONE;
@@ -1121,6 +1365,8 @@ void flo_model_window(int low, int high)
     memset(m.bytes_pair, 0, sizeof m.bytes_pair);
     memset(m.delivered_src, 0, sizeof m.delivered_src);
     memset(m.delivered_dst, 0, sizeof m.delivered_dst);
+    memset(m.delivered_mc_pair, 0, sizeof m.delivered_mc_pair);
+    memset(m.offered_mc_pair, 0, sizeof m.offered_mc_pair);
 }
 
 void flo_model_clear_latency(void)
@@ -1136,12 +1382,7 @@ void flo_model_clear_latency(void)
     }
 }
 
-void flo_model_group(int index, int valid, long long map)
-{
-    if (index < 0 || index >= 1024) return;
-    m.group_valid[index] = (uint8_t)valid;
-    m.group_map[index] = (uint64_t)map;
-}
+void flo_model_group(int index, int valid, long long map) { group_commit(index, valid, (uint64_t)map, m.now); }
 
 long long flo_model_count(int what, int index)
 {
@@ -1188,6 +1429,19 @@ long long flo_model_count(int what, int index)
     case COUNT_STARVED: return m.starved_cycles;
     case COUNT_DROP_ROOM: return m.drop_room[index];
     case COUNT_CELLS_OUT: return m.cells_out[index];
+    case COUNT_DROP_FLUSH: return m.drop_flush[index];
+    case COUNT_FLUSHED: return m.flushed;
+    case COUNT_FLUSHABLE: return m.flushable;
+    case COUNT_DELIVERED_MC_PAIR: return m.delivered_mc_pair[index];
+    case COUNT_OFFERED_MC_PAIR: return m.offered_mc_pair[index];
+    case COUNT_MC_COPIES: return m.mc_copies;
+    case COUNT_OWED_PAIR: {
+        long total = 0;
+        for (int s = 0; s < m.ports; s++)
+            total += m.flow[flow_index(s, index / m.classes, index % m.classes)].count +
+                     m.mcflow[flow_index(s, index / m.classes, index % m.classes)].count;
+        return total;
+    }
     default: return 0;
     }
 }
@@ -1228,26 +1482,102 @@ int flo_model_baseline_change(void)
 void flo_model_finish(void)
 {
     int reported = 0;
-    for (int i = 0; i < m.ports * m.ports * m.classes; i++) {
-        for (int32_t id = m.flow[i].head; id != NONE; id = m.cells[id].flow_next) {
+    for (int i = 0; i < 2 * m.ports * m.ports * m.classes; i++) {
+        int multicast = i >= m.ports * m.ports * m.classes;
+        list_t *flow = multicast ? &m.mcflow[i - m.ports * m.ports * m.classes] : &m.flow[i];
+        for (int32_t id = flow->head; id != NONE; id = m.cells[id].flow_next) {
             cell_t *c = &m.cells[id];
+            if (c->flushable) {
+                flush_one(id);
+                continue;
+            }
             if (!c->legal) {
-                c->state = STATE_DROPPED;
-                m.room_drops++;
-                m.drop_room[c->src * m.classes + c->cls]++;
+                room_dropped(id);
                 continue;
             }
             if (reported++ < 10)
-                fail("cell %d (src %d dst %d class %d seq %u) accepted at cycle %d never delivered", id, c->src, c->dst,
-                     c->cls, c->seq, c->start);
+                fail("%s %d (src %d dst %d class %d seq %u) accepted at cycle %d never delivered",
+                     multicast ? "copy of multicast cell" : "cell", multicast ? c->parent : id, c->src, c->dst, c->cls,
+                     c->seq, c->start);
             else
                 m.errors++;
         }
-        list_clear(&m.flow[i]);
+        list_clear(flow);
     }
     m.pending = 0;
     m.illegal = 0;
+    m.flushable = 0;
 }
+
+/* flush of port d requested (on) or cleared: cells owed to d from now until the clear may be discarded */
+void flo_model_flush(int port, int on)
+{
+    m.flush_on[port] = (uint8_t)(on != 0);
+    if (!on) return;
+    for (int s = 0; s < m.ports; s++) {
+        for (int p = 0; p < m.classes; p++) {
+            for (int k = 0; k < 2; k++) {
+                list_t *flow = k ? &m.mcflow[flow_index(s, port, p)] : &m.flow[flow_index(s, port, p)];
+                for (int32_t id = flow->head; id != NONE; id = m.cells[id].flow_next) {
+                    cell_t *c = &m.cells[id];
+                    if (!c->legal || c->flushable) continue;
+                    c->flushable = 1;
+                    m.pending--;
+                    m.flushable++;
+                }
+            }
+        }
+    }
+}
+
+/* the flushed port has emptied: what it still owes was discarded and must never appear */
+void flo_model_flush_seal(int port)
+{
+    for (int s = 0; s < m.ports; s++) {
+        for (int p = 0; p < m.classes; p++) {
+            for (int k = 0; k < 2; k++) {
+                list_t *flow = k ? &m.mcflow[flow_index(s, port, p)] : &m.flow[flow_index(s, port, p)];
+                while (flow->head != NONE) {
+                    int32_t id = list_pop(flow, 1);
+                    cell_t *c = &m.cells[id];
+                    if (c->flushable)
+                        flush_one(id);
+                    else if (!c->legal)
+                        room_dropped(id);
+                    else
+                        fail("cell %d (src %d dst %d class %d seq %u) accepted at cycle %d owed after the flush", id,
+                             c->src, port, c->cls, c->seq, c->start);
+                }
+            }
+        }
+    }
+}
+
+/* a group commit (valid) or invalidation seen on the register bus in cycle since */
+void flo_model_group_commit(int index, int valid, long long map, int since)
+{
+    group_commit(index, valid, (uint64_t)map, since);
+}
+
+void flo_model_add_multicast(int src, int group, int cls, double load, int start, int stop)
+{
+    if (m.ngen == MAX_GENERATORS) {
+        fail("too many generators");
+        return;
+    }
+    generator_t *g = &m.gen[m.ngen++];
+    memset(g, 0, sizeof *g);
+    g->kind = GEN_MULTICAST;
+    g->src = src;
+    g->dst = group;
+    g->class_low = cls;
+    g->class_high = cls;
+    g->load = load;
+    g->start = start;
+    g->stop = stop;
+}
+
+void flo_model_inject_multicast(int src, int group, int cls) { enqueue_multicast(src, group, cls); }
 
 void flo_model_report(void)
 {

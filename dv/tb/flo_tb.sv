@@ -33,7 +33,16 @@ module flo_tb #(
   localparam logic [15:0] REG_OM_LOC_CAP = 16'h0140;
   localparam logic [15:0] REG_QUANTUM = 16'h0180;
   localparam logic [15:0] REG_FENCE_REQ = 16'h0200;
+  localparam logic [15:0] REG_FENCE_STATUS = 16'h0204;
+  localparam logic [15:0] REG_DRAINING = 16'h0208;
+  localparam logic [15:0] REG_FLUSH_REQ_LO = 16'h0210;
+  localparam logic [15:0] REG_FLUSH_REQ_HI = 16'h0214;
   localparam logic [15:0] REG_FLUSH_EMPTY_LO = 16'h0218;
+  localparam logic [15:0] REG_FLUSH_EMPTY_HI = 16'h021C;
+  localparam logic [15:0] REG_GROUP_INDEX = 16'h0400;
+  localparam logic [15:0] REG_GROUP_MAP_LO = 16'h0404;
+  localparam logic [15:0] REG_GROUP_MAP_HI = 16'h0408;
+  localparam logic [15:0] REG_GROUP_CMD = 16'h040C;
   localparam logic [31:0] ID_VALUE = 32'h464C_5346;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
 
@@ -41,9 +50,15 @@ module flo_tb #(
   localparam int INT_HDR_ERR = 0;
   localparam int INT_FRAME_ERR = 1;
   localparam int INT_ROOM_DROP = 2;
+  localparam int INT_FENCE_DONE = 6;
+  localparam int INT_FLUSH_DONE = 7;
   localparam int CODE_HEADER = 1;
   localparam int CODE_FRAMING = 2;
   localparam int CODE_ROOM = 3;
+  localparam int GROUP_COMMIT = 1;
+  localparam int GROUP_INVALIDATE = 2;
+  localparam int FENCE_TIMEOUT = 4000;
+  localparam int FLUSH_TIMEOUT = 4000;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -184,6 +199,42 @@ module flo_tb #(
     end
   end
 
+  // group table writes, passed to the model with the commit cycle, the cycle after the access
+  logic [31:0] group_index_shadow;
+  logic [63:0] group_map_shadow;
+
+  function automatic logic [31:0] strobed(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+    for (int b = 0; b < 4; b++) if (strb[b]) old[8*b+:8] = data[8*b+:8];
+    return old;
+  endfunction
+
+  // the driver has already advanced the cycle count at the negedge, so the model's number of this cycle is one less
+  always @(posedge clk) begin
+    logic [31:0] command;
+    if (rst) begin
+      group_index_shadow <= '0;
+      group_map_shadow   <= '0;
+    end else if (s_apb_psel && s_apb_penable && s_apb_pready && s_apb_pwrite) begin
+      case (s_apb_paddr)
+        REG_GROUP_INDEX:
+        group_index_shadow <= strobed(group_index_shadow, s_apb_pwdata, s_apb_pstrb);
+        REG_GROUP_MAP_LO:
+        group_map_shadow[31:0] <= strobed(group_map_shadow[31:0], s_apb_pwdata, s_apb_pstrb);
+        REG_GROUP_MAP_HI:
+        group_map_shadow[63:32] <= strobed(group_map_shadow[63:32], s_apb_pwdata, s_apb_pstrb);
+        REG_GROUP_CMD: begin
+          command = strobed(32'h0, s_apb_pwdata, s_apb_pstrb);
+          if (command == GROUP_COMMIT)
+            flo_model_group_commit(int'(group_index_shadow), 1, longint'(group_map_shadow),
+                                   cycle);
+          else if (command == GROUP_INVALIDATE)
+            flo_model_group_commit(int'(group_index_shadow), 0, 0, cycle);
+        end
+        default: ;
+      endcase
+    end
+  end
+
   // results
 
   function automatic longint count(count_e what, int index);
@@ -245,6 +296,21 @@ module flo_tb #(
     while (owed() != 0) begin
       @(posedge clk);
     end
+    wait_cycles(200);
+    flo_model_finish();
+    check_counters();
+  endtask
+
+  // drain with a bound, for tests whose failures leave a cell owed for good
+  task automatic drain_within(int limit);
+    int start;
+    flo_model_stop();
+    flo_model_clear_traffic();
+    tm.ready_always();
+    tm.clear_pause();
+    start = cycle;
+    while (owed() != 0 && cycle - start < limit) @(posedge clk);
+    check(owed() == 0, $sformatf("%0d cells still owed %0d cycles into the drain", owed(), limit));
     wait_cycles(200);
     flo_model_finish();
     check_counters();
@@ -816,6 +882,608 @@ module flo_tb #(
     drain();
   endtask
 
+  // multicast, fence and flush helpers
+
+  function automatic longint all_ports();
+    return PORTS >= 64 ? -64'sd1 : (64'sd1 << PORTS) - 1;
+  endfunction
+
+  function automatic longint random_members(int least);
+    longint map;
+    do map = ({32'(rng.next()), 32'(rng.next())} & all_ports()); while ($countones(map) < least);
+    return map;
+  endfunction
+
+  task automatic group_set(int index, longint map, int command = GROUP_COMMIT);
+    apb_write(REG_GROUP_INDEX, 32'(index));
+    apb_write(REG_GROUP_MAP_LO, map[31:0]);
+    if (PORTS > 32) apb_write(REG_GROUP_MAP_HI, map[63:32]);
+    apb_write(REG_GROUP_CMD, 32'(command));
+  endtask
+
+  task automatic read_ports(input logic [15:0] low_addr, output logic [63:0] value);
+    logic [31:0] data;
+    value = '0;
+    apb_read(low_addr, data);
+    value[31:0] = data;
+    if (PORTS > 32) begin
+      apb_read(low_addr + 16'h4, data);
+      value[63:32] = data;
+    end
+  endtask
+
+  function automatic longint delivered_to(int port);
+    longint total = 0;
+    for (int p = 0; p < CLASSES; p++) total += count(COUNT_CELLS_OUT, port * CLASSES + p);
+    return total;
+  endfunction
+
+  // unicast delivered over offered in the window, over the pairs of class only (or every class)
+  // outside the skipped port and class
+  function automatic real unicast_ratio(int skip_port, int skip_class = -1, int only = -1);
+    longint offered = 0;
+    longint sent = 0;
+    for (int d = 0; d < PORTS; d++) begin
+      for (int p = 0; p < CLASSES; p++) begin
+        if (d == skip_port && (skip_class < 0 || p == skip_class)) continue;
+        if (only >= 0 && p != only) continue;
+        offered += count(COUNT_OFFERED_PAIR, d * CLASSES + p);
+        sent += count(COUNT_DELIVERED_PAIR, d * CLASSES + p);
+      end
+    end
+    return offered == 0 ? 1.0 : real'(sent) / real'(offered);
+  endfunction
+
+  function automatic real multicast_ratio(int skip_port, int cls);
+    longint offered = 0;
+    longint sent = 0;
+    for (int d = 0; d < PORTS; d++) begin
+      if (d == skip_port) continue;
+      offered += count(COUNT_OFFERED_MC_PAIR, d * CLASSES + cls);
+      sent += count(COUNT_DELIVERED_MC_PAIR, d * CLASSES + cls);
+    end
+    return offered == 0 ? 1.0 : real'(sent) / real'(offered);
+  endfunction
+
+  task automatic clear_int(int bit_index);
+    apb_write(REG_INT_RAW, 32'h1 << bit_index);
+  endtask
+
+  task automatic expect_int(int bit_index, input string what);
+    logic [31:0] raw;
+    apb_read(REG_INT_RAW, raw);
+    check(raw[bit_index] === 1'b1, $sformatf("%s: INT_RAW bit %0d not set", what, bit_index));
+  endtask
+
+  // polls FENCE_STATUS until the center module is fenced, returns the cycles it took
+  task automatic wait_fenced(input int center, output int waited);
+    logic [31:0] status;
+    int start = cycle;
+    do apb_read(REG_FENCE_STATUS, status); while (!status[center] && cycle - start < FENCE_TIMEOUT);
+    waited = cycle - start;
+    check(status[center] === 1'b1, $sformatf(
+          "center module %0d not fenced %0d cycles after the request", center, FENCE_TIMEOUT));
+  endtask
+
+  task automatic expect_fence(int center, bit fenced, bit draining, input string what);
+    logic [31:0] status;
+    logic [31:0] busy;
+    apb_read(REG_FENCE_STATUS, status);
+    apb_read(REG_DRAINING, busy);
+    check(status[center] === fenced && busy[center] === draining, $sformatf(
+          "%s: center module %0d has FENCE_STATUS %b DRAINING %b, expected %b %b",
+          what,
+          center,
+          status[center],
+          busy[center],
+          fenced,
+          draining
+          ));
+  endtask
+
+  // the model learns of a flush before the block and of its end after it, so it never counts a
+  // legal discard as a loss
+  task automatic flush_request(int port, bit on);
+    logic [63:0] request = '0;
+    request[port] = on;
+    if (on) flo_model_flush(port, 1);
+    apb_write(REG_FLUSH_REQ_LO, request[31:0]);
+    if (PORTS > 32) apb_write(REG_FLUSH_REQ_HI, request[63:32]);
+    if (!on) flo_model_flush(port, 0);
+  endtask
+
+  // cells owed to ports that are not flushed
+  task automatic wait_delivered(input string what);
+    int start = cycle;
+    while (count(COUNT_PENDING, 0) != 0 && cycle - start < FLUSH_TIMEOUT) @(posedge clk);
+    check(count(COUNT_PENDING, 0) == 0, $sformatf(
+          "%s: %0d cells still owed %0d cycles after the traffic stopped",
+          what,
+          count(
+              COUNT_PENDING, 0
+          ),
+          FLUSH_TIMEOUT
+          ));
+  endtask
+
+  task automatic wait_flush_empty(int port, input string what);
+    logic [63:0] empty;
+    int start = cycle;
+    do read_ports(REG_FLUSH_EMPTY_LO, empty); while (!empty[port] && cycle - start < FLUSH_TIMEOUT);
+    check(empty[port] === 1'b1, $sformatf(
+          "%s: FLUSH_EMPTY of port %0d still 0 after %0d cycles", what, port, FLUSH_TIMEOUT));
+  endtask
+
+  // every cell owed to a port under flush is discarded: the model seals them and checks the counters
+  task automatic flush_settle(int port, input string what);
+    flo_model_stop();
+    wait_delivered(what);
+    wait_flush_empty(port, what);
+    wait_cycles(150);
+    wait_flush_empty(port, what);
+    flo_model_flush_seal(port);
+    wait_cycles(4);
+    for (int p = 0; p < CLASSES; p++)
+      expect_counter(16'h1000 + 16'((port * 4 + p) * 32) + 16'h10, count(
+                     COUNT_DROP_FLUSH, port * CLASSES + p), $sformatf(
+                     "DROP_FLUSH of %0d.%0d (%s)", port, p, what));
+  endtask
+
+  task automatic test_multicast();
+    int groups[4];
+    longint maps[4];
+    int port;
+    int cls;
+    longint copies;
+
+    // header errors on an idle block
+    clear_errors();
+    port = rng.below(PORTS);
+    cls  = rng.below(CLASSES);
+    flo_model_inject_multicast(port, 5, cls);
+    wait_cycles(60);
+    expect_error(CODE_HEADER, port, cls, INT_HDR_ERR, "multicast to the uncommitted group 5");
+    group_set(6, 0);
+    port = rng.below(PORTS);
+    flo_model_inject_multicast(port, 6, cls);
+    wait_cycles(60);
+    expect_error(CODE_HEADER, port, cls, INT_HDR_ERR,
+                 "multicast to group 6 committed with no member");
+    group_set(7, random_members(1));
+    group_set(7, 0, GROUP_INVALIDATE);
+    port = rng.below(PORTS);
+    flo_model_inject_multicast(port, 7, cls);
+    wait_cycles(60);
+    expect_error(CODE_HEADER, port, cls, INT_HDR_ERR, "multicast to the invalidated group 7");
+    group_set(8, random_members(1), 3);
+    port = rng.below(PORTS);
+    flo_model_inject_multicast(port, 8, cls);
+    wait_cycles(60);
+    expect_error(CODE_HEADER, port, cls, INT_HDR_ERR, "multicast to group 8 after GROUP_CMD 3");
+
+    // four groups beside uniform unicast
+    groups = '{0, GROUPS - 1, 9 + rng.below(GROUPS - 10), 1};
+    maps   = '{all_ports(), random_members(2), 64'h1 << rng.below(PORTS), random_members(1)};
+    foreach (groups[i]) group_set(groups[i], maps[i]);
+    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    foreach (groups[i])
+      for (int k = 0; k < 2; k++)
+        flo_model_add_multicast(rng.below(PORTS), groups[i], rng.below(CLASSES), 0.05, cycle, -1);
+    wait_cycles(cycles);
+    drain_within(5000);
+    copies = count(COUNT_MC_COPIES, 0);
+    $display("RESULT multicast groups=%0d copies=%0d header_errors=%0d", $size(groups), copies,
+             count(COUNT_HDR_ERR, -1));
+    check(copies > 0, "no multicast copy was delivered");
+    check(count(COUNT_HDR_ERR, -1) == 4, $sformatf(
+          "model saw %0d header errors, 4 injected", count(COUNT_HDR_ERR, -1)));
+  endtask
+
+  // multicast to every port with one member paused in one class
+  task automatic test_multicast_pause();
+    int  port = rng.below(PORTS);
+    int  paused = CLASSES - 1;
+    int  other = 0;
+    int  group = 1 + rng.below(GROUPS - 1);
+    int  warm = 600;
+    real other_members;
+    real same_members;
+    real same_unicast;
+    real other_unicast;
+    group_set(group, all_ports());
+    for (int i = 0; i < 2; i++) begin
+      flo_model_add_multicast(rng.below(PORTS), group, paused, 0.1, cycle, -1);
+      flo_model_add_multicast(rng.below(PORTS), group, other, 0.15, cycle, -1);
+    end
+    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    tm.add_pause(port, paused, cycle + warm, cycle + warm + cycles);
+    set_window(cycle + warm + 600, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    for (int d = 0; d < PORTS; d++)
+      $display(
+          "multicast_pause: port %0d got %0d of %0d class-%0d and %0d of %0d class-%0d copies",
+          d,
+          count(
+              COUNT_DELIVERED_MC_PAIR, d * CLASSES + other
+          ),
+          count(
+              COUNT_OFFERED_MC_PAIR, d * CLASSES + other
+          ),
+          other,
+          count(
+              COUNT_DELIVERED_MC_PAIR, d * CLASSES + paused
+          ),
+          count(
+              COUNT_OFFERED_MC_PAIR, d * CLASSES + paused
+          ),
+          paused
+      );
+    other_members = multicast_ratio(-1, other);
+    same_members  = multicast_ratio(port, paused);
+    other_unicast = unicast_ratio(port, paused, other);
+    same_unicast  = unicast_ratio(port, paused, paused);
+    $display(
+        "RESULT multicast_pause port=%0d class=%0d multicast_other_class=%.4f unicast_other_class=%.4f unicast_same_class=%.4f limit=0.97",
+        port, paused, other_members, other_unicast, same_unicast);
+    $display("RESULT multicast_pause multicast_same_class_other_members=%.4f (not gated)",
+             same_members);
+    check(other_members >= 0.97, $sformatf(
+          "multicast of class %0d reached its members at %.4f of offered while port %0d paused class %0d",
+          other,
+          other_members,
+          port,
+          paused
+          ));
+    check(other_unicast >= 0.97 && same_unicast >= 0.97, $sformatf(
+          "unicast to other pairs got %.4f (class %0d) and %.4f (class %0d) of offered while port %0d paused class %0d",
+          other_unicast,
+          other,
+          same_unicast,
+          paused,
+          port,
+          paused
+          ));
+    drain_within(5000);
+  endtask
+
+  // commits and invalidations of a group while its cells arrive on every port
+  task automatic test_multicast_commit();
+    int group = rng.below(GROUPS);
+    int commits = 0;
+    int stop;
+    group_set(group, random_members(1));
+    flo_model_set_gaps(0.2);
+    for (int g = 0; g < PORTS; g++)
+      flo_model_add_multicast(g, group, rng.below(CLASSES), 1.5 / PORTS, cycle, -1);
+    flo_model_add_bernoulli(-1, 0.1, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    stop = cycle + cycles;
+    while (cycle < stop) begin
+      wait_cycles(10 + rng.below(40));
+      if (commits % 6 == 5) group_set(group, 0, GROUP_INVALIDATE);
+      else group_set(group, random_members(1));
+      commits++;
+    end
+    flo_model_set_gaps(0.0);
+    drain_within(5000);
+    $display("RESULT multicast_commit commits=%0d copies=%0d header_errors=%0d", commits, count(
+             COUNT_MC_COPIES, 0), count(COUNT_HDR_ERR, -1));
+  endtask
+
+  // fence one center module under load, measure the rest, return it to service
+  task automatic test_fence();
+    int center = rng.below(CENTERS);
+    real capacity = real'(CENTERS - 1) / real'(MOD_PORTS);
+    real load;
+    real ratio;
+    real rate;
+    int waited;
+    logic [31:0] status;
+    if (capacity > 1.0) capacity = 1.0;
+    load = 0.9 * capacity;
+    flo_model_add_bernoulli(-1, load, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(500);
+    clear_int(INT_FENCE_DONE);
+    apb_write(REG_FENCE_REQ, 32'h1 << center);
+    expect_fence(center, 1'b0, 1'b1, "right after the request");
+    wait_fenced(center, waited);
+    expect_int(INT_FENCE_DONE, "fence");
+    expect_fence(center, 1'b1, 1'b0, "once fenced");
+
+    // the other center modules carry the load
+    set_window(cycle + 100, cycle + 100 + cycles);
+    for (int t = 0; t < 8; t++) begin
+      wait_cycles((100 + cycles) / 8);
+      apb_read(REG_FENCE_STATUS, status);
+      check(status == (32'h1 << center), $sformatf(
+            "FENCE_STATUS reads 0x%0h while only center module %0d is fenced", status, center));
+    end
+    ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
+    rate  = real'(count(COUNT_DELIVERED, 0)) / real'(line_slots(cycles) * PORTS);
+    $display(
+        "RESULT fence_throughput center=%0d drain_cycles=%0d capacity=%.3f load=%.3f rate=%.4f ratio=%.4f limit=0.97",
+        center, waited, capacity, load, rate, ratio);
+    check(ratio >= 0.97, $sformatf(
+          "with center module %0d fenced, %.4f of a %.3f load was delivered", center, ratio, load));
+
+    // back in service: a load the other modules could not carry
+    apb_write(REG_FENCE_REQ, 32'h0);
+    expect_fence(center, 1'b0, 1'b0, "after the request was cleared");
+    flo_model_clear_traffic();
+    flo_model_add_bernoulli(-1, 0.9, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    set_window(cycle + 300, cycle + 300 + cycles);
+    wait_cycles(300 + cycles);
+    ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
+    $display("RESULT fence_return load=0.90 ratio=%.4f limit=0.93 (gated when capacity < 0.85)",
+             ratio);
+    if (capacity < 0.85)
+      check(ratio >= 0.93, $sformatf(
+            "after center module %0d returned, %.4f of a 0.9 load was delivered", center, ratio));
+    drain_within(5000);
+  endtask
+
+  // a paused class keeps cells in the fabric, and a module holding some stays draining until the
+  // pause ends. A module found fenced during the pause is taken to hold none, and the next is tried.
+  task automatic test_fence_pause();
+    int port = rng.below(PORTS);
+    int cls = CLASSES - 1;
+    int first = rng.below(CENTERS);
+    int center = -1;
+    int waited;
+    logic [31:0] status;
+    for (int g = 0; g < PORTS; g += 2) flo_model_add_flow(g, port, cls, 0.5, cycle, cycle + 400);
+    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    tm.add_pause(port, cls, cycle, cycle + 100000);
+    wait_cycles(400);
+    $display("fence_pause: %0d cells owed to port %0d class %0d", count(
+             COUNT_OWED_PAIR, port * CLASSES + cls), port, cls);
+    for (int k = 0; k < CENTERS && center < 0; k++) begin
+      int candidate = (first + k) % CENTERS;
+      bit held = 1'b1;
+      clear_int(INT_FENCE_DONE);
+      apb_write(REG_FENCE_REQ, 32'h1 << candidate);
+      for (int t = 0; t < 6 && held; t++) begin
+        wait_cycles(80);
+        apb_read(REG_FENCE_STATUS, status);
+        held = !status[candidate];
+      end
+      if (held) begin
+        center = candidate;
+        expect_fence(center, 1'b0, 1'b1, $sformatf(
+                     "480 cycles into the fence, port %0d class %0d paused", port, cls));
+      end else begin
+        $display("fence_pause: center module %0d fenced during the pause, so it held no cell",
+                 candidate);
+        apb_write(REG_FENCE_REQ, 32'h0);
+      end
+    end
+    check(center >= 0, $sformatf(
+          "every center module fenced while %0d cells were held for port %0d class %0d",
+          count(
+              COUNT_OWED_PAIR, port * CLASSES + cls
+          ),
+          port,
+          cls
+          ));
+    tm.clear_pause();
+    if (center >= 0) begin
+      wait_fenced(center, waited);
+      expect_int(INT_FENCE_DONE, "fence after the pause");
+      $display("RESULT fence_pause center=%0d port=%0d class=%0d fenced_after_pause=%0d", center,
+               port, cls, waited);
+    end
+    wait_cycles(cycles);
+    apb_write(REG_FENCE_REQ, 32'h0);
+    drain_within(5000);
+  endtask
+
+  // fence requests swept over the cycles after a burst, then cleared and requested again at once
+  task automatic test_fence_protocol();
+    int sweep = 24;
+    int longest = 0;
+    int waited;
+    logic [31:0] status;
+    for (int offset = 0; offset < sweep; offset++) begin
+      int center = offset % CENTERS;
+      clear_int(INT_FENCE_DONE);
+      for (int g = 0; g < PORTS; g++) flo_model_inject(g, rng.below(PORTS), rng.below(CLASSES));
+      wait_cycles(offset);
+      apb_write(REG_FENCE_REQ, 32'h1 << center);
+      wait_fenced(center, waited);
+      if (waited > longest) longest = waited;
+      expect_int(INT_FENCE_DONE, $sformatf("fence %0d cycles after a burst", offset));
+      apb_write(REG_FENCE_REQ, 32'h0);
+      while (owed() != 0) @(posedge clk);
+    end
+
+    flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    for (int i = 0; i < 8; i++) begin
+      int center = rng.below(CENTERS);
+      int second = (center + 1 + rng.below(CENTERS - 1)) % CENTERS;
+      apb_write(REG_FENCE_REQ, 32'h1 << center);
+      wait_cycles(rng.below(4));
+      apb_write(REG_FENCE_REQ, 32'h0);
+      wait_cycles(rng.below(4));
+      apb_write(REG_FENCE_REQ, 32'h1 << center);
+      expect_fence(center, 1'b0, 1'b1, "requested again after a clear");
+      wait_fenced(center, waited);
+      if (waited > longest) longest = waited;
+      if (CENTERS > 2) begin
+        apb_write(REG_FENCE_REQ, (32'h1 << center) | (32'h1 << second));
+        apb_read(REG_FENCE_STATUS, status);
+        check(status[center] === 1'b1, $sformatf(
+              "center module %0d left FENCE_STATUS when %0d was requested", center, second));
+        wait_fenced(second, waited);
+        if (waited > longest) longest = waited;
+      end
+      apb_write(REG_FENCE_REQ, 32'h0);
+      wait_cycles(20 + rng.below(40));
+    end
+    $display("RESULT fence_protocol sweep=%0d longest_drain=%0d", sweep, longest);
+    drain_within(5000);
+  endtask
+
+  task automatic test_flush();
+    int port = rng.below(PORTS);
+    int idle = (port + 1 + rng.below(PORTS - 1)) % PORTS;
+    longint sent_before;
+    logic [63:0] empty;
+    real others;
+
+    // a flush of an empty port is done at once
+    clear_int(INT_FLUSH_DONE);
+    flush_request(idle, 1);
+    expect_int(INT_FLUSH_DONE, "flush of an empty port");
+    flush_request(idle, 0);
+
+    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    for (int i = 0; i < 3; i++)
+      flo_model_add_flow((port + 1 + i) % PORTS, port, rng.below(CLASSES), 0.5, cycle, -1);
+    wait_cycles(250);
+    clear_int(INT_FLUSH_DONE);
+    flush_request(port, 1);
+    wait_cycles(50);
+    sent_before = delivered_to(port);
+    set_window(cycle, cycle + cycles);
+    wait_cycles(cycles);
+    check(delivered_to(port) == sent_before, $sformatf(
+          "%0d cells reached port %0d later than 50 cycles into its flush",
+          delivered_to(
+              port
+          ) - sent_before,
+          port
+          ));
+    others = unicast_ratio(port);
+    flush_settle(port, "flush under load");
+    expect_int(INT_FLUSH_DONE, "flush under load");
+    $display("RESULT flush port=%0d discarded=%0d other_ports=%.4f limit=0.95", port, count(
+             COUNT_FLUSHED, 0), others);
+    check(others >= 0.95, $sformatf("the ports beside the flushed one got %.4f of offered", others
+          ));
+    check(count(COUNT_FLUSHED, 0) > 0, "the flush discarded no cell");
+
+    // in service again
+    flush_request(port, 0);
+    read_ports(REG_FLUSH_EMPTY_LO, empty);
+    check(empty[port] === 1'b1,
+          "FLUSH_EMPTY dropped after the flush was cleared with nothing sent");
+    sent_before = delivered_to(port);
+    for (int i = 0; i < 3; i++)
+      flo_model_add_flow((port + 1 + i) % PORTS, port, rng.below(CLASSES), 0.2, cycle, cycle + 400);
+    wait_cycles(500);
+    check(delivered_to(port) > sent_before, $sformatf("port %0d sent nothing after its flush", port
+          ));
+    drain_within(5000);
+  endtask
+
+  // flush wins over pause
+  task automatic test_flush_pause();
+    int port = rng.below(PORTS);
+    int cls = CLASSES - 1;
+    longint sent_before;
+    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    for (int i = 0; i < 2; i++)
+      flo_model_add_flow((port + 1 + i) % PORTS, port, cls, 0.5, cycle, -1);
+    flo_model_add_flow((port + 3) % PORTS, port, 0, 0.3, cycle, -1);
+    tm.add_pause(port, cls, cycle, cycle + 100000);
+    wait_cycles(300);
+    clear_int(INT_FLUSH_DONE);
+    flush_request(port, 1);
+    wait_cycles(200);
+    flush_settle(port, "flush of a paused port");
+    expect_int(INT_FLUSH_DONE, "flush of a paused port");
+    $display("RESULT flush_pause port=%0d class=%0d discarded=%0d", port, cls, count(COUNT_FLUSHED,
+                                                                                     0));
+    check(count(COUNT_FLUSHED, 0) > 0, "the flush discarded no cell of the paused port");
+
+    // the pause holds again once the flush is cleared
+    flush_request(port, 0);
+    sent_before = count(COUNT_CELLS_OUT, port * CLASSES + cls);
+    flo_model_add_flow((port + 1) % PORTS, port, cls, 0.3, cycle, cycle + 200);
+    flo_model_add_flow((port + 3) % PORTS, port, 0, 0.3, cycle, cycle + 200);
+    wait_cycles(cycles);
+    check(count(COUNT_CELLS_OUT, port * CLASSES + cls) - sent_before <= PAUSE_SLACK, $sformatf(
+          "%0d cells of the paused class left port %0d after the flush was cleared",
+          count(
+              COUNT_CELLS_OUT, port * CLASSES + cls
+          ) - sent_before,
+          port
+          ));
+    drain_within(5000);
+  endtask
+
+  // a flush while m_axis_tready is low: the cell under way finishes, nothing else leaves
+  task automatic test_flush_hold();
+    int port = rng.below(PORTS);
+    int first = 0;
+    longint sent_before;
+    void'($value$plusargs("variant=%d", first));
+    for (int variant = first; variant < 2; variant++) begin
+      logic [63:0] empty;
+      int start;
+      flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      for (int i = 0; i < 2; i++)
+      flo_model_add_flow((port + 1 + i) % PORTS, port, rng.below(CLASSES), 0.5, cycle, -1);
+      wait_cycles(200);
+      start = cycle;
+      if (variant == 0) begin
+        // hold the second beat: tready drops right after a first beat is taken
+        do
+        @(posedge clk);
+        while (!(m_axis_tvalid[port] && m_axis_tready[port] && !m_axis_tlast[port]) &&
+               cycle - start < FLUSH_TIMEOUT);
+        tm.hold[port] = 1'b1;
+      end else begin
+        // hold the first beat: tready drops between two cells, before the next is offered
+        do
+        @(posedge clk);
+        while (m_axis_tvalid[port] && !m_axis_tlast[port] && cycle - start < FLUSH_TIMEOUT);
+        tm.hold[port] = 1'b1;
+        do
+        @(posedge clk);
+        while (!(m_axis_tvalid[port] && !m_axis_tlast[port]) && cycle - start < FLUSH_TIMEOUT);
+      end
+      if (cycle - start >= FLUSH_TIMEOUT) begin
+        check(0, $sformatf(
+              "port %0d offered no cell for %0d cycles in variant %0d", port, FLUSH_TIMEOUT, variant
+              ));
+        tm.hold[port] = 1'b0;
+        break;
+      end
+      clear_int(INT_FLUSH_DONE);
+      flush_request(port, 1);
+      wait_cycles(200);
+      check(m_axis_tvalid[port] === 1'b1 && m_axis_tlast[port] === (variant == 0), $sformatf(
+            "port %0d dropped the %s beat held by tready", port, variant == 0 ? "second" : "first"
+            ));
+      flo_model_stop();
+      wait_delivered("flush with tready low");
+      wait_cycles(150);
+      read_ports(REG_FLUSH_EMPTY_LO, empty);
+      $display("flush_hold: FLUSH_EMPTY of port %0d is %b with a %s beat held (not gated)", port,
+               empty[port], variant == 0 ? "second" : "first");
+      sent_before   = delivered_to(port);
+      tm.hold[port] = 1'b0;
+      wait_cycles(100);
+      check(delivered_to(port) == sent_before + 1, $sformatf(
+            "%0d cells left port %0d after tready returned under flush, 1 expected",
+            delivered_to(
+                port
+            ) - sent_before,
+            port
+            ));
+      flush_settle(port, $sformatf("flush with tready low, variant %0d", variant));
+      expect_int(INT_FLUSH_DONE, "flush with tready low");
+      flush_request(port, 0);
+    end
+    $display("RESULT flush_hold port=%0d discarded=%0d", port, count(COUNT_FLUSHED, 0));
+    sent_before = delivered_to(port);
+    flo_model_add_flow((port + 1) % PORTS, port, 0, 0.3, cycle, cycle + 200);
+    wait_cycles(cycles);
+    check(delivered_to(port) > sent_before, $sformatf("port %0d sent nothing after its flush", port
+          ));
+    drain_within(5000);
+  endtask
+
   task automatic test_regs();
     logic [31:0] data;
     logic slverr;
@@ -901,6 +1569,15 @@ module flo_tb #(
       "dwrr_shares": test_dwrr_shares();
       "random_start": test_random_start();
       "regs": test_regs();
+      "multicast": test_multicast();
+      "multicast_pause": test_multicast_pause();
+      "multicast_commit": test_multicast_commit();
+      "fence": test_fence();
+      "fence_pause": test_fence_pause();
+      "fence_protocol": test_fence_protocol();
+      "flush": test_flush();
+      "flush_pause": test_flush_pause();
+      "flush_hold": test_flush_hold();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish_test();

@@ -32,7 +32,14 @@ package flo_tb_pkg;
     COUNT_BYTES_PAIR,
     COUNT_BLOCKED,
     COUNT_STARVED,
-    COUNT_DROP_ROOM
+    COUNT_DROP_ROOM,
+    COUNT_DROP_FLUSH,
+    COUNT_FLUSHED,
+    COUNT_FLUSHABLE,
+    COUNT_DELIVERED_MC_PAIR,
+    COUNT_OFFERED_MC_PAIR,
+    COUNT_MC_COPIES,
+    COUNT_OWED_PAIR
   } count_e;
 
   // cell kinds, in the order of the C model
@@ -101,6 +108,30 @@ package flo_tb_pkg;
     input int valid,
     input longint map
   );
+  import "DPI-C" function void flo_model_group_commit(
+    input int index,
+    input int valid,
+    input longint map,
+    input int since
+  );
+  import "DPI-C" function void flo_model_add_multicast(
+    input int  src,
+    input int  group,
+    input int  cls,
+    input real load,
+    input int  start,
+    input int  stop
+  );
+  import "DPI-C" function void flo_model_inject_multicast(
+    input int src,
+    input int group,
+    input int cls
+  );
+  import "DPI-C" function void flo_model_flush(
+    input int port,
+    input int on
+  );
+  import "DPI-C" function void flo_model_flush_seal(input int port);
   import "DPI-C" function longint flo_model_count(
     input int what,
     input int index
@@ -149,6 +180,7 @@ package flo_tb_pkg;
     int stall_max;
     int remain[MAX_PORTS];
     bit stalled[MAX_PORTS];
+    bit hold[MAX_PORTS];
     int pause_port[$];
     int pause_class[$];
     int pause_from[$];
@@ -212,6 +244,7 @@ package flo_tb_pkg;
             ready[d] = !stalled[d];
           end
         endcase
+        if (hold[d]) ready[d] = 1'b0;
       end
       foreach (pause_port[i]) begin
         if (cycle >= pause_from[i] && cycle < pause_to[i])
