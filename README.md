@@ -81,6 +81,9 @@ Each figure names the target that measured it.
 | unbalanced traffic, C(4,4,4), w = 0 to 0.75 | 0.79 to 0.91 | 0.92 | `make test` (`unbalanced.*`), listed below |
 | unbalanced traffic, C(4,4,4), w = 1 | 0.958 | 0.92 | `make test` (`unbalanced.w100.c444`) |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
+| multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
+| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.994 of offered delivered | | `make test` (`fence`) |
+| flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | pin, credit, return and fence messages | no error, 680,763 states, 25 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
 
@@ -130,5 +133,7 @@ Work may land with these. A release has none of them.
 | Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
 | ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
 | Dispatcher placement rules are only partly shown | `stalled_link_moves` misses its bound at m = 8, and `free_beside_pinned` does not build up the wait it is meant to bound. |
+| Many paused pairs of one class at one input | With `IM_LOC_CAP` at 16, four or more paused pairs of one class at one input can hold the whole 64-cell class share of that bank, and other flows of that class from that input then run on their reserved cells. One paused pair beside a line-rate flow is tested (`pool_cap_pause`). |
+| Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states; only the other classes keep their rate (`multicast_pause`). |
 | Mutants not killed | listed in `dv/mutants/open.txt` with the reason for each. |
 | Synthesis reader warnings | warnings of reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
