@@ -4,8 +4,8 @@ module flo_im_disp #(
     parameter MODULES = 8,
     parameter CLASSES = 4,
     parameter MODULE_ID = 0,
-    parameter HOLD_SLOTS = 8,
-    parameter URGENT_SLOTS = 16
+    parameter HOLD_SLOTS = 5,
+    parameter URGENT_SLOTS = 64
 ) (
     input  wire                                                           clk,
     input  wire                                                           rst,
@@ -280,7 +280,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASS_W-1:0] c_class;
   wire [MOD_PORTS*SLICE_W-1:0] c_idx;
   wire [MOD_PORTS*MODULES-1:0] c_oms;
-  wire [MOD_PORTS-1:0] c_free;
   wire [CENTERS-1:0] c_share;
   wire [CENTERS*IN_W-1:0] c_share_bank;
   wire [CENTERS*CLASS_W-1:0] c_share_class;
@@ -334,7 +333,6 @@ module flo_im_disp #(
       .gnt_class_reg  (c_class),
       .gnt_idx_reg    (c_idx),
       .gnt_oms_reg    (c_oms),
-      .gnt_free_reg   (c_free),
       .share_reg      (c_share),
       .share_bank_reg (c_share_bank),
       .share_class_reg(c_share_class),
@@ -358,11 +356,10 @@ module flo_im_disp #(
   integer b;
   integer c;
   integer s;
+  integer e;
   reg [CLASS_W-1:0] cls;
   reg [SLICE_W-1:0] idx;
   reg [CM_W-1:0] link;
-  integer cls_i;
-  integer link_i;
   reg cond;
   reg [HOLD_W-1:0] watch;
   reg [URGENT_W-1:0] wait_count;
@@ -385,19 +382,15 @@ module flo_im_disp #(
     cls = {CLASS_W{1'b0}};
     idx = {SLICE_W{1'b0}};
     link = {CM_W{1'b0}};
-    cls_i = 0;
-    link_i = 0;
     watch_next = watch_reg;
     share_watch_next = share_watch_reg;
     wait_next = wait_reg;
     pin_ptr_next = pin_ptr_reg;
     free_ptr_next = free_ptr_reg;
     for (b = 0; b < MOD_PORTS; b = b + 1) begin
-      cls = c_class[b*CLASS_W+:CLASS_W];
-      idx = c_idx[b*SLICE_W+:SLICE_W];
+      cls  = c_class[b*CLASS_W+:CLASS_W];
+      idx  = c_idx[b*SLICE_W+:SLICE_W];
       link = c_link[b*CM_W+:CM_W];
-      cls_i = {{(32 - CLASS_W) {1'b0}}, cls};
-      link_i = {{(32 - CM_W) {1'b0}}, link};
       if (load_d && c_vld[b]) begin
         take_vld[b] = 1'b1;
         take_queue[b*QUEUE_W+:QUEUE_W] = queue_index(idx, cls);
@@ -407,11 +400,6 @@ module flo_im_disp #(
         charge_class[link*CLASS_W+:CLASS_W] = cls;
         charge_om[link*MODULES+:MODULES] = c_oms[b*MODULES+:MODULES];
         charge_port[link*IN_W+:IN_W] = port_in_om(idx, c_oms[b*MODULES+:MODULES]);
-        if (c_free[b]) begin
-          free_ptr_next[(b*CLASSES+cls_i)*SLICE_W+:SLICE_W] = next_index(idx);
-        end else begin
-          pin_ptr_next[((b*CLASSES+cls_i)*CENTERS+link_i)*SLICE_W+:SLICE_W] = next_index(idx);
-        end
       end
 
       // hold a queue stuck without credit while another module has room
@@ -438,6 +426,19 @@ module flo_im_disp #(
           else if (wait_count != URGENT_SLOTS)
             wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
         end
+      end
+    end
+
+    // the pointers pass the queue offered to the matching, granted or not,
+    // because the next slot's offer is read before this grant is known and a
+    // repeated offer of a one-cell queue is dropped in stage b
+    if (load_b) begin
+      for (e = 0; e < MOD_PORTS * CLASSES * CENTERS; e = e + 1) begin
+        if (pin_vld[e]) pin_ptr_next[e*SLICE_W+:SLICE_W] = next_index(pin_idx[e*SLICE_W+:SLICE_W]);
+      end
+      for (e = 0; e < MOD_PORTS * CLASSES; e = e + 1) begin
+        if (free_vld[e])
+          free_ptr_next[e*SLICE_W+:SLICE_W] = next_index(free_idx[e*SLICE_W+:SLICE_W]);
       end
     end
 

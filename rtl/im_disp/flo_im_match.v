@@ -35,7 +35,6 @@ module flo_im_match #(
     output reg  [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] gnt_class_reg,
     output reg  [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] gnt_idx_reg,
     output reg  [                                    MOD_PORTS*MODULES-1:0] gnt_oms_reg,
-    output reg  [                                            MOD_PORTS-1:0] gnt_free_reg,
     output reg  [                                              CENTERS-1:0] share_reg,
     output reg  [    CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] share_bank_reg,
     output reg  [        CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] share_class_reg,
@@ -109,12 +108,13 @@ module flo_im_match #(
         end
 
         // a free queue that waited too long takes its least loaded link
-        wire [CENTERS-1:0] by_rank = to_rank(free_fix, rank);
+        // the link is chosen before the correction, which then only confirms
+        // it, to keep the rank search off the path from the previous grants
+        wire [CENTERS-1:0] by_rank = to_rank(free_req[AP*CENTERS+:CENTERS], rank);
         wire [CENTERS-1:0] first_rank = by_rank & ~(by_rank - 1'b1);
-        assign urgent_on[AP] = urgent[AP] && |free_fix;
-        assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? from_rank(
-            first_rank, rank
-        ) : {CENTERS{1'b0}};
+        wire [CENTERS-1:0] least = from_rank(first_rank, rank);
+        assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
+        assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? least : {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
       end
     end
@@ -430,7 +430,6 @@ module flo_im_match #(
           gnt_class_reg[a*CLASS_W+:CLASS_W] <= cls;
           gnt_idx_reg[a*SLICE_W+:SLICE_W] <= idx;
           gnt_oms_reg[a*MODULES+:MODULES] <= oms;
-          gnt_free_reg[a] <= is_free;
           stall_reg[a] <= stall;
           stall_class_reg[a*CLASS_W+:CLASS_W] <= stall_class;
           stall_idx_reg[a*SLICE_W+:SLICE_W] <= stall_idx_sel;
