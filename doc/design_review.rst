@@ -169,7 +169,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
      - serious
-     - A free queue that has waited 16 slots takes its least-loaded link
+     - A free queue that has waited 64 slots takes its least-loaded link
        ahead of pinned queues of its class.
      - dispatcher unit test ``free_beside_pinned`` (the wait does not yet
        build up in that test)
