@@ -76,10 +76,10 @@ Each figure names the target that measured it.
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
 | pause isolation, C(4,4,4), 2 classes | 0.18% change | below 1% | `make test` (`pause_isolation.short`) |
-| uniform load 0.95, m = 2n | 0.997 to 1.00 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
-| uniform load 0.95, m = n | 0.967 to 0.995 | 0.99 | `make test` (`uniform*`), misses listed below |
-| unbalanced traffic, C(4,4,4), w = 0 to 0.75 | 0.79 to 0.91 | 0.92 | `make test` (`unbalanced.*`), listed below |
-| unbalanced traffic, C(4,4,4), w = 1 | 0.958 | 0.92 | `make test` (`unbalanced.w100.c444`) |
+| uniform load 0.95, m = 2n | 0.996 to 1.00 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
+| uniform load 0.95, m = n, short runs | 0.982 to 0.988 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), misses listed below |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1 | 0.967, 0.962, 0.956, 0.953, 0.975 | 0.92 | `make test` (`unbalanced.*.c444`) |
+| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.955 to 0.977 | 0.92 | the seeds and lengths of `unbalanced.*.c444.long`, run by hand in the simulator |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.994 of offered delivered | | `make test` (`fence`) |
@@ -121,10 +121,9 @@ Work may land with these. A release has none of them.
 
 | Issue | Reason or figure |
 |---|---|
-| Uniform load 0.95 delivered below 0.99 when m = n | 0.967 at C(2,2,2), 0.970 at C(4,4,4) with two classes, 0.974 with the scheduler at lag 0 (`uniform.c222`, `uniform.c444`, `uniform.lag0`). Dispatch and placement leave outputs idle while cells wait in the fabric. |
-| Unbalanced traffic below 0.92 for w below 1 | C(4,4,4): 0.79, 0.84, 0.84 and 0.91 at w = 0, 0.25, 0.5 and 0.75 over 4,000 cycles, and lower over 20,000 cycles (0.51 at w = 0), so the loss grows with run length (`unbalanced.*`). |
+| Uniform load 0.95 delivered below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep from 0.51 to 0.96), 0.987 at C(2,2,2), 0.988 at C(4,4,4) with two classes, 0.982 with the scheduler at lag 0. Class 3 builds a backlog in the measuring window. Over 8,000 to 20,000 cycles they deliver 0.986 at C(2,2,2) and 0.999 to 1.000 at C(4,4,4) (runs by hand). |
 | Full-size acceptance runs not in any list that CI runs | The C(8,8,8) simulation peaks at about 17.5 GB, so it cannot run beside other jobs. `zero_load_latency` at full size passed by hand (25 cycles). The 100,000-cycle class-0 bound, the pause-isolation run with eight pairs and the C(8,8,8) unbalanced sweep have not been run (`make test-long`). |
-| `flo_im_disp` misses 384 MHz | -400 ps at m = 8 and -1,016 ps at m = 16 (`make synth-units`), in the class-0 pass of the allocator. |
+| `flo_im_disp` misses 384 MHz | -400 ps at m = 8 and -1,016 ps at m = 16 (`make synth-units`), in the class-0 pass of the allocator. A second attempt took the rank search off that path but has not been synthesized. |
 | `flo_im_buf` fails hold in layout | -323 ps at C(4,4,4), at inputs that drive macro data pins through a deep clock tree (`make pnr`). |
 | Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) Verilator was killed after about five minutes on this machine. slang and synthesis's reader do check the full size. |
@@ -132,8 +131,8 @@ Work may land with these. A release has none of them.
 | ECC counters can undercount | Two stages that report an error for the same source port in one cycle are merged into one count. |
 | Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
 | ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
-| Dispatcher placement rules are only partly shown | `stalled_link_moves` misses its bound at m = 8, and `free_beside_pinned` does not build up the wait it is meant to bound. |
+| Dispatcher placement rules are only partly shown | `stalled_link_moves` misses its bound at m = 8, and `free_beside_pinned` does not build up the wait it is meant to bound. The dispatcher unit test runs with `HOLD_SLOTS` 8 and `URGENT_SLOTS` 16, not the defaults of 5 and 64. The cycle model of the dispatcher picks a waiting queue's link after the correction, where the RTL now picks it before. |
 | Many paused pairs of one class at one input | With `IM_LOC_CAP` at 16, four or more paused pairs of one class at one input can hold the whole 64-cell class share of that bank, and other flows of that class from that input then run on their reserved cells. One paused pair beside a line-rate flow is tested (`pool_cap_pause`). |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states; only the other classes keep their rate (`multicast_pause`). |
-| Mutants not killed | listed in `dv/mutants/open.txt` with the reason for each. |
+| Mutants not killed | 14 of the 29 rows (`dv/mutants/open.txt`, a reason each): three hang in a loop that never ends, five change reset values believed but not proved equivalent, and six need tests that do not exist yet (latency histograms, counter blocks past the first, tag lane wrap, errors and returns right after reset). |
 | Synthesis reader warnings | warnings of reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
