@@ -164,7 +164,7 @@ now in the design or the reason for none, and the test or run that covers it.
        the five-cycle allocation. Synthesis still misses the clock in the
        stage that runs the class-0 pass.
      - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
-       (misses by 268 ps, known issue)
+       (misses by 52 ps at m = 8, known issue)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.

@@ -88,15 +88,16 @@ Each figure names the target that measured it.
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
-384 MHz, each unit alone at default size, from `make synth-units`. Slack is
+384 MHz, each unit alone at default size, from `make synth-units`
+(`make synth SYN_TOP=flo_im_disp` for the dispatcher's latest figure). Slack is
 the synthesis estimate of the layout. Area includes the RAM macros.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) |
 |---|---|---|---|---|---|
 | flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 |
 | flo_im_buf | 14 | 494,551 | 74,203 | 288 | 499,035 |
-| flo_im_disp | -400 | 920,552 | 77,405 | 0 | 105,622 |
-| flo_im_disp, m = 16 | -1,016 | 1,545,812 | 98,542 | 0 | 173,325 |
+| flo_im_disp | -52 | 889,624 | 77,477 | 0 | 101,410 |
+| flo_im_disp, m = 16 (before the second attempt) | -1,016 | 1,545,812 | 98,542 | 0 | 173,325 |
 | flo_cm | 77 | 945,241 | 190,374 | 320 | 1,009,794 |
 | flo_om | 0 | 308,536 | 55,108 | 320 | 528,287 |
 | flo_egress | 1 | 84,825 | 25,601 | 0 | 13,206 |
@@ -123,7 +124,7 @@ Work may land with these. A release has none of them.
 |---|---|
 | Uniform load 0.95 delivered below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep from 0.51 to 0.96), 0.987 at C(2,2,2), 0.988 at C(4,4,4) with two classes, 0.982 with the scheduler at lag 0. Class 3 builds a backlog in the measuring window. Over 8,000 to 20,000 cycles they deliver 0.986 at C(2,2,2) and 0.999 to 1.000 at C(4,4,4) (runs by hand). |
 | Full-size acceptance runs not in any list that CI runs | The C(8,8,8) simulation peaks at about 17.5 GB, so it cannot run beside other jobs. `zero_load_latency` at full size passed by hand (25 cycles). The 100,000-cycle class-0 bound, the pause-isolation run with eight pairs and the C(8,8,8) unbalanced sweep have not been run (`make test-long`). |
-| `flo_im_disp` misses 384 MHz | -400 ps at m = 8 and -1,016 ps at m = 16 (`make synth-units`), in the class-0 pass of the allocator. A second attempt took the rank search off that path but has not been synthesized. |
+| `flo_im_disp` misses 384 MHz | -52 ps at m = 8 after a second attempt that took the rank search off the path into the class-0 pass (`make synth SYN_TOP=flo_im_disp`), from -400 ps at the first. At m = 16 the first build missed by -1,016 ps, and the second has not been synthesized at m = 16. |
 | `flo_im_buf` fails hold in layout | -323 ps at C(4,4,4), at inputs that drive macro data pins through a deep clock tree (`make pnr`). |
 | Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) Verilator was killed after about five minutes on this machine. slang and synthesis's reader do check the full size. |
