@@ -21,6 +21,8 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+
 TABLE = "dv/mutants/mutants.tsv"
 UNITS = "dv/mutants/units.txt"
 WAIVED = "dv/mutants/waived.txt"
@@ -196,8 +198,6 @@ def run_row(row, build, tests):
     test = tests.get(row["test"])
     if test is None:
         return row, "test not in any list"
-    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-    import run_tests
     words = run_tests.command(test, folder)
     log = os.path.join(folder, "sim.log")
     try:
@@ -220,8 +220,6 @@ def read_ids(path):
 
 
 def run(args):
-    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-    import run_tests
     units = read_units()
     rows = [r for r in read_rows() if units.get(r["unit"], {}).get("joined")]
     if not rows:
