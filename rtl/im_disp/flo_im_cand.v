@@ -16,6 +16,7 @@ module flo_im_cand #(
     input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
     input  wire [                                    CLASSES-1:0] mc_turn,
+    input  wire [                            CENTERS*CENTERS-1:0] rank,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
@@ -31,6 +32,7 @@ module flo_im_cand #(
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx_reg,
     output reg  [                                    CLASSES-1:0] free_two_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_req_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_least_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_cred2_reg,
     output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
@@ -161,6 +163,12 @@ module flo_im_cand #(
 
       // a queue released by the hold rule skips its old center module once
       assign free_other = free_req & ~free_pin;
+      wire [CENTERS-1:0] free_links = (free_avoid && |free_other) ? free_other : free_req;
+
+      // least loaded link for the starvation bound, by the previous slot's order
+      wire [CENTERS-1:0] by_rank = to_rank(free_links, rank);
+      wire [CENTERS-1:0] first_rank = by_rank & ~(by_rank - 1'b1);
+      wire [CENTERS-1:0] least = from_rank(first_rank, rank);
 
       /* verilator lint_off UNUSEDSIGNAL */
       // only the index of the stalled queue is kept
@@ -192,7 +200,8 @@ module flo_im_cand #(
         if (load) begin
           free_idx_reg[p*SLICE_W+:SLICE_W] <= free_idx;
           free_two_reg[p] <= |(free_gnt & two);
-          free_req_reg[p*CENTERS+:CENTERS] <= (free_avoid && |free_other) ? free_other : free_req;
+          free_req_reg[p*CENTERS+:CENTERS] <= free_links;
+          free_least_reg[p*CENTERS+:CENTERS] <= least;
           free_cred2_reg[p*CENTERS+:CENTERS] <= free_cred2;
           free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
           stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
@@ -200,6 +209,36 @@ module flo_im_cand #(
       end
     end
   endgenerate
+
+  function automatic [CENTERS-1:0] to_rank;
+    input [CENTERS-1:0] links;
+    input [CENTERS*CENTERS-1:0] order;
+    integer x;
+    integer y;
+    begin
+      to_rank = {CENTERS{1'b0}};
+      for (x = 0; x < CENTERS; x = x + 1) begin
+        for (y = 0; y < CENTERS; y = y + 1) begin
+          if (links[x] && order[x*CENTERS+y]) to_rank[y] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function automatic [CENTERS-1:0] from_rank;
+    input [CENTERS-1:0] ranks;
+    input [CENTERS*CENTERS-1:0] order;
+    integer x;
+    integer y;
+    begin
+      from_rank = {CENTERS{1'b0}};
+      for (x = 0; x < CENTERS; x = x + 1) begin
+        for (y = 0; y < CENTERS; y = y + 1) begin
+          if (ranks[y] && order[x*CENTERS+y]) from_rank[x] = 1'b1;
+        end
+      end
+    end
+  endfunction
 
   function automatic [SLICE-1:0] column;
     input [SLICE*CENTERS-1:0] bits;

@@ -217,6 +217,7 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] free_idx;
   wire [MOD_PORTS*CLASSES-1:0] free_two;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_req;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_least;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
@@ -249,6 +250,7 @@ module flo_im_disp #(
           .q_pin         (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
           .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
           .mc_turn       (turn),
+          .rank          (rank_reg),
           .cred1_uc      (cred1_uc),
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
@@ -264,6 +266,7 @@ module flo_im_disp #(
           .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
           .free_two_reg  (free_two[AC+:CLASSES]),
           .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
           .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
@@ -318,6 +321,7 @@ module flo_im_disp #(
       .free_idx       (free_idx),
       .free_two       (free_two),
       .free_req       (free_req),
+      .free_least     (free_least),
       .free_cred2     (free_cred2),
       .free_oms       (free_oms),
       .stall_vld      (stall_vld),

@@ -20,6 +20,7 @@ module flo_im_match #(
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] free_two,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_req,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_least,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2,
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
@@ -62,6 +63,7 @@ module flo_im_match #(
   wire [CENTERS*MODULES-1:0] prev_link_oms;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_ok;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok;
+  wire [MOD_PORTS*CENTERS-1:0] free0_fix;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link;
   wire [MOD_PORTS*CLASSES-1:0] urgent_on;
 
@@ -108,14 +110,19 @@ module flo_im_match #(
         end
 
         // a free queue that waited too long takes its least loaded link
-        // the link is chosen before the correction, which then only confirms
-        // it, to keep the rank search off the path from the previous grants
-        wire [CENTERS-1:0] by_rank = to_rank(free_req[AP*CENTERS+:CENTERS], rank);
-        wire [CENTERS-1:0] first_rank = by_rank & ~(by_rank - 1'b1);
-        wire [CENTERS-1:0] least = from_rank(first_rank, rank);
-        assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
+        // class 0 claims it before the correction, which then only confirms
+        // the grant, to keep the correction off the path into the class-0 pass
+        wire [CENTERS-1:0] least = free_least[AP*CENTERS+:CENTERS];
+        if (p == 0) begin : g_early
+          assign urgent_on[AP] = urgent[AP] && free_vld[AP] && |least;
+        end else begin : g_late
+          assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
+        end
         assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? least : {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
+        if (p == 0) begin : g_fix0
+          assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
+        end
       end
     end
   endgenerate
@@ -136,8 +143,9 @@ module flo_im_match #(
     end
   end
 
-  // requests per level in link space
+  // requests per level in link space, class 0 before its correction
   wire [LEVELS*CELLS-1:0] req_link;
+  wire [2*CELLS-1:0] ok_link;
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_level
       reg [CENTERS-1:0] pin1;
@@ -160,9 +168,16 @@ module flo_im_match #(
           urgent_bank1 = urgent_bank1 | urgent_on[a*CLASSES+c];
         end
       end
-      assign req_link[LEVEL_PIN0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? urg0 : pin0 & ~claim0;
+      wire [CENTERS-1:0] pin0_raw = pin_vld[(a*CLASSES)*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] free0_raw = free_vld[a*CLASSES] ? free_req[(a*CLASSES)*CENTERS+:CENTERS] :
+          {CENTERS{1'b0}};
+      assign req_link[LEVEL_PIN0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? urg0 :
+          pin0_raw & ~claim0;
       assign req_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} :
-          free_ok[(a*CLASSES)*CENTERS+:CENTERS] & ~claim0;
+          free0_raw & ~claim0;
+      assign ok_link[LEVEL_PIN0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ?
+          free0_fix[a*CENTERS+:CENTERS] : pin0;
+      assign ok_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       assign req_link[LEVEL_PIN1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? urg1 : pin1 & ~claim1;
       assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? {CENTERS{1'b0}} :
           free1 & ~claim1;
@@ -185,10 +200,14 @@ module flo_im_match #(
     end
   endgenerate
 
-  wire [LEVELS*CELLS-1:0] req_grid;
+  localparam VECTORS = LEVELS + 2;
+  wire [VECTORS*CELLS-1:0] link_space = {ok_link, req_link};
+  wire [VECTORS*CELLS-1:0] grid_space;
+  wire [LEVELS*CELLS-1:0] req_grid = grid_space[0+:LEVELS*CELLS];
+  wire [2*CELLS-1:0] ok_grid = grid_space[LEVELS*CELLS+:2*CELLS];
   generate
     genvar lv;
-    for (lv = 0; lv < LEVELS; lv = lv + 1) begin : g_grid
+    for (lv = 0; lv < VECTORS; lv = lv + 1) begin : g_grid
       for (i = 0; i < MOD_PORTS; i = i + 1) begin : g_i
         for (r = 0; r < CENTERS; r = r + 1) begin : g_r
           reg bit_value;
@@ -198,12 +217,12 @@ module flo_im_match #(
             bit_value = 1'b0;
             for (ba = 0; ba < MOD_PORTS; ba = ba + 1) begin
               for (bj = 0; bj < CENTERS; bj = bj + 1) begin
-                bit_value = bit_value | (req_link[lv*CELLS+ba*CENTERS+bj] && row_of[ba*MOD_PORTS+i]
-                    && rank[bj*CENTERS+r]);
+                bit_value = bit_value | (link_space[lv*CELLS+ba*CENTERS+bj]
+                    && row_of[ba*MOD_PORTS+i] && rank[bj*CENTERS+r]);
               end
             end
           end
-          assign req_grid[lv*CELLS+i*CENTERS+r] = bit_value;
+          assign grid_space[lv*CELLS+i*CENTERS+r] = bit_value;
         end
       end
     end
@@ -242,6 +261,28 @@ module flo_im_match #(
       .col_left(cols_b)
   );
 
+  // a class-0 grant that the correction does not confirm is dropped, and its
+  // bank and link go to the second pass
+  wire [CELLS-1:0] pin0_kept = pin0_grant & ok_grid[LEVEL_PIN0*CELLS+:CELLS];
+  wire [CELLS-1:0] free0_kept = free0_grant & ok_grid[LEVEL_FREE0*CELLS+:CELLS];
+  wire [CELLS-1:0] dropped = (pin0_grant | free0_grant) & ~(pin0_kept | free0_kept);
+  reg [MOD_PORTS-1:0] rows_back;
+  reg [CENTERS-1:0] cols_back;
+  integer db;
+  integer dj;
+  always @* begin
+    rows_back = {MOD_PORTS{1'b0}};
+    cols_back = {CENTERS{1'b0}};
+    for (db = 0; db < MOD_PORTS; db = db + 1) begin
+      for (dj = 0; dj < CENTERS; dj = dj + 1) begin
+        if (dropped[db*CENTERS+dj]) begin
+          rows_back[db] = 1'b1;
+          cols_back[dj] = 1'b1;
+        end
+      end
+    end
+  end
+
   reg [CELLS-1:0] pin0_reg;
   reg [CELLS-1:0] free0_reg;
   reg [MOD_PORTS-1:0] rows_reg;
@@ -254,10 +295,10 @@ module flo_im_match #(
 
   always @(posedge clk) begin
     if (load_b) begin
-      pin0_reg <= pin0_grant;
-      free0_reg <= free0_grant;
-      rows_reg <= rows_b;
-      cols_reg <= cols_b;
+      pin0_reg <= pin0_kept;
+      free0_reg <= free0_kept;
+      rows_reg <= rows_b | rows_back;
+      cols_reg <= cols_b | cols_back;
       bulk_reg <= req_grid[LEVEL_PIN1*CELLS+:2*CELLS];
       pin_ok_reg <= pin_ok;
       free_ok_reg <= free_ok;
@@ -506,36 +547,6 @@ module flo_im_match #(
       link_gnt_any = 1'b0;
       for (x = 0; x < LEVELS; x = x + 1)
       link_gnt_any = link_gnt_any | grants[x*CELLS+bank*CENTERS+cm];
-    end
-  endfunction
-
-  function automatic [CENTERS-1:0] to_rank;
-    input [CENTERS-1:0] links;
-    input [CENTERS*CENTERS-1:0] order;
-    integer x;
-    integer y;
-    begin
-      to_rank = {CENTERS{1'b0}};
-      for (x = 0; x < CENTERS; x = x + 1) begin
-        for (y = 0; y < CENTERS; y = y + 1) begin
-          if (links[x] && order[x*CENTERS+y]) to_rank[y] = 1'b1;
-        end
-      end
-    end
-  endfunction
-
-  function automatic [CENTERS-1:0] from_rank;
-    input [CENTERS-1:0] ranks;
-    input [CENTERS*CENTERS-1:0] order;
-    integer x;
-    integer y;
-    begin
-      from_rank = {CENTERS{1'b0}};
-      for (x = 0; x < CENTERS; x = x + 1) begin
-        for (y = 0; y < CENTERS; y = y + 1) begin
-          if (ranks[y] && order[x*CENTERS+y]) from_rank[x] = 1'b1;
-        end
-      end
     end
   endfunction
 

@@ -15,6 +15,7 @@ module flo_im_wave #(
 
   // packing moves the requesting rows to the top, so that with the columns
   // ordered by load a lone request meets the least loaded column first
+  // the order ignores row_free, to keep the packing off the path from the pass before
   reg [ROWS*POS_W-1:0] pos;
   reg [ROWS-1:0] active;
   reg [POS_W-1:0] ones;
@@ -30,7 +31,7 @@ module flo_im_wave #(
 
   always @* begin
     for (row = 0; row < ROWS; row = row + 1) begin
-      active[row] = row_free[row] && |req[row*COLS+:COLS];
+      active[row] = |req[row*COLS+:COLS];
     end
     ones = {POS_W{1'b0}};
     for (row = 0; row < ROWS; row = row + 1) ones = ones + active[row];
