@@ -5,8 +5,6 @@ module tb_flo_im_disp;
   parameter MODULES = 2;
   parameter CLASSES = 4;
   parameter MODULE_ID = 1;
-  parameter HOLD_SLOTS = 8;
-  parameter URGENT_SLOTS = 16;
 
   `include "flo_defs.vh"
 
@@ -35,13 +33,11 @@ module tb_flo_im_disp;
   wire fatal;
 
   flo_im_disp #(
-      .MOD_PORTS   (MOD_PORTS),
-      .CENTERS     (CENTERS),
-      .MODULES     (MODULES),
-      .CLASSES     (CLASSES),
-      .MODULE_ID   (MODULE_ID),
-      .HOLD_SLOTS  (HOLD_SLOTS),
-      .URGENT_SLOTS(URGENT_SLOTS)
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES),
+      .MODULE_ID(MODULE_ID)
   ) dut (
       .clk         (clk),
       .rst         (rst),
@@ -586,20 +582,48 @@ module tb_flo_im_disp;
 
   task automatic test_pinned_free();
     int f;
+    int q0;
+    int q1;
+    int bound;
     reset_dut();
     for (int j = 2; j < CENTERS; j++) enable_req[j] = 1'b0;
+    svc_percent[0] = 0;
+    svc_percent[1] = 0;
     run(4);
     f = uc(5, 1);
-    // both pinned queues stay backlogged, so only the bound lets the free queue in
-    for (int i = 0; i < 400; i++) begin
-      offer(0, uc(0, 1));
-      offer(1, uc(1, 1));
-      if (i < 10) offer(0, uc(0, 1));
-      if (i == 20) offer(0, f);
+    q0 = uc(0, 1);
+    q1 = uc(1, 1);
+    bound = 2 * dut.URGENT_SLOTS + 20;
+
+    // pin the two queues of bank 0 to the two links and let both back up
+    offer(0, q0);
+    run(12);
+    offer(0, q1);
+    for (int i = 0; i < 2 * QUEUE_LIMIT; i++) begin
+      offer(0, q0);
+      offer(0, q1);
     end
-    run(900);
-    check("free_beside_pinned", grant_count[0][f] == 1 && max_wait[0][f] <= 2 * URGENT_SLOTS + 20,
-          $sformatf("free queue waited %0d cycles beside two pinned flows", max_wait[0][f]));
+    run(6 * QUEUE_LIMIT + 40);
+    svc_percent[0] = 100;
+    svc_percent[1] = 100;
+
+    // refill both every slot, so bank 0 always has a pinned cell to give
+    for (int i = 0; i < 200; i++) begin
+      if (i == 10) offer(0, f);
+      offer(0, q0);
+      offer(0, q1);
+    end
+    run(bound + 140);
+    check("free_beside_pinned",
+          pinned[0][q0] != pinned[0][q1] && grant_count[0][f] == 1
+          && max_wait[0][f] > dut.URGENT_SLOTS && max_wait[0][f] <= bound,
+          $sformatf(
+          "free queue waited %0d cycles beside queues on CM %0d and CM %0d, bound %0d",
+          max_wait[0][f],
+          pinned[0][q0],
+          pinned[0][q1],
+          bound
+          ));
     drain(3000);
   endtask
 
@@ -761,8 +785,11 @@ module tb_flo_im_disp;
     test_stalled_link();
     test_repeat_queue();
     test_fence();
-    test_random(0, 3000, 0);
-    test_random(1, 3000, 20);
+    // the larger builds run the directed tests only, to keep the run short
+    if (!$test$plusargs("directed")) begin
+      test_random(0, 3000, 0);
+      test_random(1, 3000, 20);
+    end
     failed = 0;
     foreach (results[name]) if (!results[name]) failed++;
     $display("%0d passed, %0d failed", results.size() - failed, failed);
