@@ -2,30 +2,25 @@
 --
 -- One input module with two banks, two center modules, one output port and
 -- one class, so each bank holds exactly one queue and both queues share one
--- location in each center module. Stage A reads the tables in a write cycle,
--- stage B corrects for the matching in stage D and runs the wavefront, stage C
--- carries the second pass (empty with one class) and stage D writes the
--- tables, so a grant is on the outputs four cycles after stage A. Center
--- module 1 can be fenced at any cycle.
+-- location in each center module. Stage A reads the tables in a write cycle
+-- and picks the link a starving free queue will claim, by the link order of
+-- the slot before. Stage B runs the wavefront on the requests as stage A read
+-- them and, beside it, the correction for the matching in stage D, and keeps
+-- only the grants that the correction confirms. Stage C carries the second
+-- pass (empty with one class) and stage D writes the tables, so a grant is on
+-- the outputs four cycles after stage A. Center module 1 can be fenced at any
+-- cycle.
 --
 -- Left out: multicast, a second class and with it the second pass, the
 -- priority of pinned over free queues inside one bank, the credit pool shared
 -- between locations of one crosspoint bank (one location per bank here), the
 -- input-module buffer and the links, which are taken as zero latency because
--- every link of a stage has the same latency. Progress is checked as a
--- liveness property (a state with the queue empty stays reachable), not as a
--- bound, because the center modules may hold a cell for ever. The hold rule
--- and the starvation bound are kept in their simplest form (a count that
--- clears, a hold that sets both the hold and the avoid marks), not with the
--- decaying counts of the design.
---
--- Each correction in stage B is needed. Without the two-cell check a queue
--- with one cell is granted twice, without the same-link rule a free queue is
--- placed on both center modules in consecutive slots, without the two-credit
--- check a location is charged past its capacity, and without the stage
--- enables in cm_idle a center module is reported idle while a grant to it is
--- still in the pipeline. Neither the hold rule nor the starvation bound is
--- needed for the properties checked here.
+-- every link of a stage has the same latency, and the hold rule, which only
+-- delays grants and was cut to keep the run under five minutes. Progress is
+-- checked as a liveness property (a state with the queue empty stays
+-- reachable), not as a bound, because the center modules may hold a cell for
+-- ever. The starvation bound is kept in its simplest form (a count that
+-- clears), not with the counts of the design.
 
 const
   BANKS: 2;
@@ -34,7 +29,6 @@ const
   CAP: 2;
   SEQ: 4;
   RET_LAT: 2;
-  HOLD_SLOTS: 2;
   URGENT_SLOTS: 1;
 
 type
@@ -43,7 +37,6 @@ type
   seq_t: 0..SEQ-1;
   count_t: 0..QMAX;
   used_t: 0..CAP;
-  hold_t: 0..HOLD_SLOTS;
   urgent_t: 0..URGENT_SLOTS;
   slot_t: 0..CAP;
 
@@ -72,34 +65,32 @@ type
     cnt2: array[bank_t] of boolean;
     cred2: link_vec_t;
     en: link_vec_t;
-    blocked: array[bank_t] of boolean;
     order: array[cm_t] of cm_t;
     rot: bank_t;
+    least_vld: array[bank_t] of boolean;
+    least: array[bank_t] of cm_t;
   end;
 
   stage_g_t: record
     vld: boolean;
     gnt: array[bank_t] of grant_t;
     en: link_vec_t;
-    lost: array[bank_t] of boolean;
-    blocked: array[bank_t] of boolean;
     fwait: array[bank_t] of boolean;
   end;
 
 var
   phase_read: boolean;
   rot: bank_t;
+  order_vld: boolean;
+  order_prev: array[cm_t] of cm_t;
 
   -- input-module queues and output-port order check
   count: array[bank_t] of count_t;
   head: array[bank_t] of seq_t;
 
-  -- pin table, hold state and credit counters
+  -- pin table, starvation counts and credit counters
   pin: array[bank_t] of cm_t;
   inflight: array[bank_t] of slot_t;
-  held: array[bank_t] of boolean;
-  avoid: array[bank_t] of boolean;
-  watch: array[bank_t] of hold_t;
   urgent: array[bank_t] of urgent_t;
   used: array[cm_t] of used_t;
 
@@ -149,8 +140,6 @@ end;
 
 -- stage a: eligibility from the registered tables
 procedure stage_a(var s: stage_a_t);
-var
-  other: boolean;
 begin
   s.vld := true;
   s.rot := rot;
@@ -170,38 +159,34 @@ begin
 
   for a: bank_t do
     s.cnt2[a] := count[a] >= 2;
-    s.blocked[a] := false;
     for j: cm_t do
       s.preq[a][j] := false;
       s.freq[a][j] := false;
     end;
-    if count[a] > 0 & !held[a] then
+    if count[a] > 0 then
       if inflight[a] > 0 then
         s.preq[a][pin[a]] := enable[pin[a]] & credit1(pin[a]);
-        other := false;
-        for j: cm_t do
-          if j != pin[a] & enable[j] & credit1(j) then
-            other := true;
-          end;
-        end;
-        s.blocked[a] := enable[pin[a]] & !credit1(pin[a]) & other;
-      elsif avoid[a] then
-        other := false;
-        for j: cm_t do
-          if j != pin[a] & enable[j] & credit1(j) then
-            other := true;
-          end;
-        end;
-        for j: cm_t do
-          s.freq[a][j] := enable[j] & credit1(j) & !(j = pin[a] & other);
-        end;
       else
         for j: cm_t do
           s.freq[a][j] := enable[j] & credit1(j);
         end;
       end;
     end;
+
+    -- link for the starvation bound, by the order of the slot before
+    s.least_vld[a] := false;
+    undefine s.least[a];
+    if order_vld then
+      for r: cm_t do
+        if !s.least_vld[a] & s.freq[a][order_prev[r]] then
+          s.least_vld[a] := true;
+          s.least[a] := order_prev[r];
+        end;
+      end;
+    end;
   end;
+  order_vld := true;
+  order_prev := s.order;
 end;
 
 -- one sub-pass of the wrapped wavefront, rows rotated, columns by load rank
@@ -227,26 +212,33 @@ begin
   end;
 end;
 
--- stage b: correct for the matching in stage d, then match
+-- stage b: match on the requests as read, and keep only the grants that the
+-- correction for the matching in stage d confirms
 procedure stage_b(var s: stage_g_t);
 var
   preq: req_t;
   freq: req_t;
+  pok: req_t;
+  fok: req_t;
+  urgent_on: array[bank_t] of boolean;
   rowfree: array[bank_t] of boolean;
   colfree: link_vec_t;
+  gp: array[bank_t] of grant_t;
+  gf: array[bank_t] of grant_t;
   target: cm_t;
-  found: boolean;
 begin
   preq := sa.preq;
   freq := sa.freq;
+  pok := sa.preq;
+  fok := sa.freq;
 
   if sc.vld then
     for a: bank_t do
       if sc.gnt[a].vld then
         for j: cm_t do
           if !sa.cnt2[a] | j != sc.gnt[a].link then
-            preq[a][j] := false;
-            freq[a][j] := false;
+            pok[a][j] := false;
+            fok[a][j] := false;
           end;
         end;
       end;
@@ -254,43 +246,39 @@ begin
     for a: bank_t do
       if sc.gnt[a].vld & !sa.cred2[sc.gnt[a].link] then
         for b: bank_t do
-          preq[b][sc.gnt[a].link] := false;
-          freq[b][sc.gnt[a].link] := false;
+          pok[b][sc.gnt[a].link] := false;
+          fok[b][sc.gnt[a].link] := false;
         end;
       end;
     end;
   end;
 
+  -- a free queue that waited too long takes its link from stage a ahead of
+  -- pinned queues, and the correction confirms it like a free grant
   for a: bank_t do
-    s.fwait[a] := false;
+    urgent_on[a] := urgent[a] = URGENT_SLOTS & sa.least_vld[a];
+  end;
+  for a: bank_t do
+    if urgent_on[a] then
+      target := sa.least[a];
+      for b: bank_t do
+        if b != a then
+          preq[b][target] := false;
+          freq[b][target] := false;
+        end;
+      end;
+      for j: cm_t do
+        freq[a][j] := false;
+        preq[a][j] := j = target;
+      end;
+    end;
+  end;
+
+  for a: bank_t do
+    s.fwait[a] := urgent_on[a];
     for j: cm_t do
-      if freq[a][j] then
+      if fok[a][j] then
         s.fwait[a] := true;
-      end;
-    end;
-  end;
-
-  -- a free queue that waited too long takes one link ahead of pinned queues
-  for a: bank_t do
-    if urgent[a] = URGENT_SLOTS then
-      found := false;
-      for r: cm_t do
-        if !found & freq[a][sa.order[r]] then
-          found := true;
-          target := sa.order[r];
-        end;
-      end;
-      if found then
-        for b: bank_t do
-          if b != a then
-            preq[b][target] := false;
-            freq[b][target] := false;
-          end;
-        end;
-        for j: cm_t do
-          freq[a][j] := false;
-        end;
-        preq[a][target] := true;
       end;
     end;
   end;
@@ -299,27 +287,35 @@ begin
   s.en := sa.en;
   for a: bank_t do
     rowfree[a] := true;
-    s.gnt[a].vld := false;
-    undefine s.gnt[a].link;
+    gp[a].vld := false;
+    undefine gp[a].link;
+    gf[a].vld := false;
+    undefine gf[a].link;
   end;
   for j: cm_t do
     colfree[j] := true;
   end;
-  wavefront(preq, sa.order, sa.rot, rowfree, colfree, s.gnt);
-  wavefront(freq, sa.order, sa.rot, rowfree, colfree, s.gnt);
+  wavefront(preq, sa.order, sa.rot, rowfree, colfree, gp);
+  wavefront(freq, sa.order, sa.rot, rowfree, colfree, gf);
 
   for a: bank_t do
-    s.lost[a] := false;
-    if s.gnt[a].vld then
-      s.fwait[a] := false;
-    else
-      for j: cm_t do
-        if preq[a][j] then
-          s.lost[a] := true;
-        end;
+    s.gnt[a].vld := false;
+    undefine s.gnt[a].link;
+    if gp[a].vld then
+      if (urgent_on[a] & fok[a][gp[a].link]) | (!urgent_on[a] & pok[a][gp[a].link]) then
+        s.gnt[a] := gp[a];
+      end;
+    elsif gf[a].vld then
+      if fok[a][gf[a].link] then
+        s.gnt[a] := gf[a];
       end;
     end;
-    s.blocked[a] := sa.blocked[a];
+  end;
+
+  for a: bank_t do
+    if s.gnt[a].vld then
+      s.fwait[a] := false;
+    end;
   end;
 end;
 
@@ -328,21 +324,7 @@ procedure stage_d(var inflight_next: array[bank_t] of slot_t;
                   var used_next: array[cm_t] of used_t);
 var
   j: cm_t;
-  idle: boolean;
-  cond: boolean;
 begin
-  idle := false;
-  for l: cm_t do
-    if sc.en[l] then
-      idle := true;
-      for a: bank_t do
-        if sc.gnt[a].vld & sc.gnt[a].link = l then
-          idle := false;
-        end;
-      end;
-    end;
-  end;
-
   for a: bank_t do
     if sc.gnt[a].vld then
       j := sc.gnt[a].link;
@@ -363,24 +345,8 @@ begin
       pin[a] := j;
       inflight_next[a] := inflight_next[a] + 1;
       used_next[j] := used_next[j] + 1;
-      avoid[a] := false;
-      watch[a] := 0;
       urgent[a] := 0;
     else
-      -- hold rule
-      cond := (sc.lost[a] & idle) | sc.blocked[a];
-      if cond & inflight_next[a] > 0 then
-        if watch[a] + 1 = HOLD_SLOTS then
-          held[a] := true;
-          avoid[a] := true;
-          watch[a] := 0;
-        else
-          watch[a] := watch[a] + 1;
-        end;
-      else
-        watch[a] := 0;
-      end;
-
       -- starvation bound of free queues
       if sc.fwait[a] then
         if urgent[a] < URGENT_SLOTS then
@@ -480,9 +446,6 @@ begin
   -- pin table, holds and credits
   for a: bank_t do
     inflight[a] := inflight_next[a];
-    if inflight_next[a] = 0 then
-      held[a] := false;
-    end;
   end;
   used := used_next;
 
@@ -512,7 +475,7 @@ begin
 
   -- idle fields
   for a: bank_t do
-    if inflight[a] = 0 & !avoid[a] then
+    if inflight[a] = 0 then
       undefine pin[a];
     end;
   end;
@@ -527,14 +490,13 @@ startstate "reset"
 begin
   phase_read := false;
   rot := 0;
+  order_vld := false;
+  undefine order_prev;
   for a: bank_t do
     count[a] := 0;
     head[a] := 0;
     undefine pin[a];
     inflight[a] := 0;
-    held[a] := false;
-    avoid[a] := false;
-    watch[a] := 0;
     urgent[a] := 0;
   end;
   for j: cm_t do
