@@ -289,17 +289,62 @@ Dispatcher pipeline
 -------------------
 
 The dispatcher runs four stages over two slots, and a new matching starts
-every slot. Stage A picks, in a write cycle, a candidate queue per bank, class
-and center module from the registered tables. Stage B corrects the candidates
-for the matching still in flight and runs the class-0 pass. Stage C runs the
-pass for the other classes and selects the granted queue of each bank. Stage
-D updates the pin table, the queue counts and the credit counters and
-registers the grants. Each pass has a sub-pass for pinned queues and one for
-free queues, and each sub-pass is a wrapped wavefront of m diagonal steps of
-about two gate levels, with the links ordered by load.
+every slot. Stages A and C work in write cycles and stages B and D in read
+cycles, so the matching of one slot is in stage D while the next slot's is in
+stage B.
 
-A pinned, backlogged queue whose center module has had no credit for it while
-another in-service module had credit is held after ``HOLD_SLOTS`` slots and
-avoids its old module at its next placement. A free queue that has waited
-``URGENT_SLOTS`` slots takes its least-loaded link ahead of pinned queues of
-its class.
+=====  ======  ================================================================
+Stage  Cycle   Work
+=====  ======  ================================================================
+A      write   Picks from the registered tables one pinned candidate per bank,
+               class and CM, and one free candidate per bank and class, by
+               round robin. Picks the link that a starving free candidate
+               will claim, the first of its links in the previous slot's link
+               order. Registers the link order by load.
+B      read    Runs the class-0 pass on the candidates as stage A read them.
+               Beside the pass, corrects every candidate for the matching in
+               stage D. Keeps only the class-0 grants that the correction
+               confirms, and hands the corrected requests of the other
+               classes to stage C.
+C      write   Runs the pass for the other classes, highest class first, and
+               selects the granted queue of each bank.
+D      read    Updates the pin table, the queue counts and the credit
+               counters, and registers the grants.
+=====  ======  ================================================================
+
+Stage A reads the tables before the grants of the matching in stage D are
+written, so that matching is the only one the correction must cover. A
+candidate that is the queue its bank was granted in stage D is kept only if
+the queue has a second cell and the link is the same (unicast only, because a
+multicast queue must wait for its next head cell). A candidate whose CM
+location took a cell on the same link in stage D (same CM and OM) is kept only
+if the location has credit for two cells.
+
+Each pass has a sub-pass for pinned queues and then one for free queues. Each
+sub-pass is a wrapped wavefront of m diagonal steps over banks (rotated every
+slot) and links (ordered least loaded first). The free sub-pass moves the
+banks that have a free request to the top, whether or not the pinned sub-pass
+took them, so that a lone free request meets the least-loaded link first.
+
+A class-0 grant that the correction does not confirm is dropped, and its bank
+and link are offered to the second pass. For example, bank 0 holds one class-0
+cell in queue q and is granted q on link 1 in slot s. In slot s+1, stage A has
+not yet seen that grant and offers q again, and the class-0 pass grants q on
+link 1 once more. The correction finds that q has one cell and drops the
+grant, and a class-2 queue of bank 0 pinned to link 1 can take bank 0 and
+link 1 in the second pass of slot s+1. A class-0 queue that lost bank 0 or
+link 1 to q in that pass is served in a later slot.
+
+A pinned, backlogged queue whose CM has had no credit for it while another
+in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
+avoids its old CM at its next placement. A free queue that has waited
+``URGENT_SLOTS`` slots (64 by default) claims the link picked for it in stage A
+ahead of the pinned queues of its class, and its grant still needs the
+correction's confirmation.
+
+The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``,
+``make model``) with one IM of two banks, two CMs, one port and one class, and
+CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool
+shared between locations, the links and the hold rule, which was cut to keep
+the run under five minutes. It finds no error in 129,553 states, in 133 s on
+a shared eight-core machine.

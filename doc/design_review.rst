@@ -41,8 +41,8 @@ now in the design or the reason for none, and the test or run that covers it.
      - Free queues are placed least-loaded CM first. A queue backlogged on a
        shared link while another link of its IM is idle is held until its
        count is 0 and then placed again.
-     - top-level tests ``unbalanced.*`` (fail, listed as known issues) and
-       ``single_flow``; dispatcher unit test ``hold_rule``
+     - top-level tests ``unbalanced.*.c444`` and ``single_flow``; dispatcher
+       unit test ``hold_rule``
    * - R4
      - m allocators in series in one slot, each masking, picking a class and
        doing a round robin, take about 3.1 ns at m = 8 against a 2.604 ns clock.
@@ -146,8 +146,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - A pinned queue that stays backlogged without credit at its CM while
        another CM has credit is held, and its old CM is avoided at the next
        placement.
-     - dispatcher unit test ``stalled_link_moves`` (passes at m = 4, misses
-       its bound at m = 8)
+     - dispatcher unit test ``stalled_link_moves`` at m = 4, 8 and 16
    * - S4
      - A paused pair takes a whole class share of an IM bank, because
        ``LOC_CAP`` equalled ``CLASS_CAP``, and throttles other flows of its
@@ -171,5 +170,5 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - A free queue that has waited 64 slots takes its least-loaded link
        ahead of pinned queues of its class.
-     - dispatcher unit test ``free_beside_pinned`` (the wait does not yet
-       build up in that test)
+     - dispatcher unit test ``free_beside_pinned`` at m = 4, 8 and 16, with
+       both pinned queues of the bank backlogged, one on each link
