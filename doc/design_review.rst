@@ -48,9 +48,10 @@ now in the design or the reason for none, and the test or run that covers it.
        doing a round robin, take about 3.1 ns at m = 8 against a 2.604 ns clock.
      - serious
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
-       so a wavefront step is a first-free-bank pick.
-     - synthesis of ``flo_im_disp`` at m = 8 and m = 16, which still misses
-       the clock (known issue); the zero-load latency test
+       so a wavefront step is a first-free-bank pick. The class-0 pass runs
+       on the requests as read, and the correction only confirms its grants.
+     - synthesis of ``flo_im_disp`` at m = 8 and m = 16 (not yet run on the
+       current pipeline, known issue); the zero-load latency test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier
        allocator with no class-0 work takes a bulk queue from the same bank.
@@ -163,7 +164,8 @@ now in the design or the reason for none, and the test or run that covers it.
        the five-cycle allocation. Synthesis still misses the clock in the
        stage that runs the class-0 pass.
      - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
-       (misses by 52 ps at m = 8, known issue)
+       (missed by 52 ps at m = 8 before the correction left the class-0
+       pass, not yet run since, known issue)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
