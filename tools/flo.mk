@@ -7,6 +7,14 @@ export FLO_SIM_SEED := --seed
 export FLO_SIM_PARAM := -G
 export FLO_SIM_RANDOM := --two-state=random:SEED --two-state-module flo_top
 
+# mutant runs: a status file that gives the simulated end time, a limit in
+# simulated time that serves as the cycle watchdog, and the elaboration check
+export FLO_SIM_STATUS := --status-ended --status
+export FLO_SIM_LIMIT := -timeout
+export FLO_SIM_END := finish
+export FLO_ELAB = gatesyn lint --top flo_top --rules chip --no-latches -I $(INCDIR) -f $(TOP_LIST)
+export FLO_ELAB_PARAM := -G
+
 .PHONY: elab-top
 elab-top:
 	mkdir -p $(BUILD)/elab
