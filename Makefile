@@ -46,7 +46,7 @@ model:
 
 # mutants: deliberate test bugs on copies of the rtl
 mutants:
-	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS) $(MUTANT_ARGS)
 
 mutants-draw:
 	$(PYTHON) scripts/mutants.py draw

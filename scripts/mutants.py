@@ -2,14 +2,19 @@
 """Deliberate test bugs: draw RTL lines once, then run each fault on a copy.
 
 draw   picks lines with shuf across the units listed in dv/mutants/units.txt,
-       half of them in control logic, applies the first operator of a fixed
-       list that fits each line, and appends the rows to dv/mutants/mutants.tsv.
-       Rows already in the table are kept; later draws only add rows.
-run    copies the RTL for each row of a unit that has joined CI, applies the
-       fault to the copy, checks that the copy still builds, and runs the row's
-       test. The row is killed when the test fails in the simulator, including
-       by the testbench's cycle watchdog. A build error or a wall-clock
-       time-out is not a kill.
+       so that half of the table is in control logic, applies an operator of a
+       fixed list that fits each line, and appends the rows to
+       dv/mutants/mutants.tsv. Rows already in the table are kept.
+run    first runs every named test on the unmodified RTL, which must pass and
+       gives the test's length in simulated time. Then, for each row of a unit
+       that has joined CI, it copies the RTL, applies the fault to the copy,
+       reads the copy with synthesis's reader as make elab does, and runs the
+       row's test with a cycle watchdog of twice the clean length. A failing
+       test, or the watchdog, kills the row. A row that does not build, or
+       whose line is gone, leaves the count and is reported so. A wall-clock
+       time-out is no kill and fails the run, as does the whole run passing
+       its wall-clock limit. Rows in dv/mutants/equivalent.txt run their proof
+       from dv/mutants/proofs/ instead of a test.
 """
 
 import argparse
@@ -17,9 +22,11 @@ import concurrent.futures
 import os
 import random
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 import run_tests
 
@@ -27,8 +34,13 @@ TABLE = "dv/mutants/mutants.tsv"
 UNITS = "dv/mutants/units.txt"
 WAIVED = "dv/mutants/waived.txt"
 OPEN = "dv/mutants/open.txt"
+PROVED = "dv/mutants/equivalent.txt"
+PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
-TIMEOUT_S = 300
+ROW_LIMIT_S = 240
+TARGET_LIMIT_S = 900
+WATCHDOG_MARGIN = 1000
+ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
 
 # fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -128,7 +140,9 @@ def draw(args):
             if (path, number) in taken:
                 continue
             (control if kind == "control" else data).append(item)
-    half = args.count // 2
+    # keep half of the whole table in control logic
+    have = sum(1 for r in rows if r["kind"] == "control")
+    half = min(args.count, max(0, (len(rows) + args.count) // 2 - have))
     picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
     next_id = max([int(r["id"][1:]) for r in rows] + [0]) + 1
     for item in picked:
@@ -165,8 +179,7 @@ def build_copy(row, build):
         shutil.rmtree(folder)
     os.makedirs(folder)
     shutil.copytree("rtl", os.path.join(folder, "rtl"))
-    for name in ("dv",):
-        os.symlink(os.path.abspath(name), os.path.join(folder, name))
+    os.symlink(os.path.abspath("dv"), os.path.join(folder, "dv"))
     path = os.path.join(folder, row["file"])
     with open(path) as handle:
         lines = handle.read().split("\n")
@@ -184,74 +197,229 @@ def build_copy(row, build):
     return folder, None
 
 
-def run_row(row, build, tests):
-    folder, problem = build_copy(row, build)
-    if problem:
-        return row, problem
-    unit_list = os.path.join("rtl", row["unit"], "files.f")
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "+incdir+rtl/include",
-         "-f", "rtl/common/files.f", "-f", unit_list],
-        cwd=folder, capture_output=True, text=True)
-    if lint.returncode != 0:
-        return row, "does not build"
-    test = tests.get(row["test"])
-    if test is None:
-        return row, "test not in any list"
+def elaborates(folder):
+    words = shlex.split(os.environ["FLO_ELAB"])
+    words += [os.environ["FLO_ELAB_PARAM"] + f"{key}={value}" for key, value in ELAB_SIZE.items()]
+    with open(os.path.join(folder, "elab.log"), "w") as out:
+        proc = subprocess.run(words, cwd=folder, stdout=out, stderr=subprocess.STDOUT)
+    return proc.returncode == 0
+
+
+def simulate(test, folder, limit, seconds):
+    """Run one test in folder; return (passed, end time, watchdog fired)."""
     words = run_tests.command(test, folder)
+    status = os.path.join(folder, "status.txt")
+    words += shlex.split(os.environ["FLO_SIM_STATUS"]) + ["status.txt"]
+    if limit:
+        words += [os.environ["FLO_SIM_LIMIT"], str(limit)]
     log = os.path.join(folder, "sim.log")
-    try:
-        with open(log, "w") as out:
-            proc = subprocess.run(words, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=TIMEOUT_S)
-    except subprocess.TimeoutExpired:
-        return row, "time-out, not a kill"
+    if os.path.exists(status):
+        os.remove(status)
+    with open(log, "w") as out:
+        proc = subprocess.run(words, cwd=folder, stdout=out, stderr=subprocess.STDOUT,
+                              timeout=seconds)
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = proc.returncode == 0 and run_tests.passed_in(text, test["name"], test["top"])
-    return row, "survived" if passed else "killed"
+    end, fired = None, False
+    if os.path.exists(status):
+        with open(status) as handle:
+            for line in handle:
+                words = line.split()
+                if len(words) == 2 and words[1].isdigit():
+                    if words[0] == os.environ["FLO_SIM_END"]:
+                        end = int(words[1])
+                    elif limit and int(words[1]) >= limit:
+                        fired = True
+    return passed, end, fired
 
 
-def read_ids(path):
-    if not os.path.exists(path):
-        return set()
+def clean_run(test, build, deadline):
+    folder = os.path.join(build, "clean", test["name"])
+    os.makedirs(folder, exist_ok=True)
+    for name in ("rtl", "dv"):
+        if not os.path.exists(os.path.join(folder, name)):
+            os.symlink(os.path.abspath(name), os.path.join(folder, name))
+    try:
+        passed, end, _ = simulate(test, folder, None, max(1, deadline - time.time()))
+    except subprocess.TimeoutExpired:
+        return test["name"], None, "wall-clock limit reached"
+    if not passed:
+        return test["name"], None, f"fails on the unmodified RTL ({folder}/sim.log)"
+    if end is None:
+        return test["name"], None, "the simulator gave no end time"
+    return test["name"], end, None
+
+
+def run_row(row, build, tests, ends, deadline):
+    folder, problem = build_copy(row, build)
+    if problem:
+        return row, "gone", problem
+    if not elaborates(folder):
+        return row, "gone", "does not build (synthesis reader, see elab.log)"
+    test = tests.get(row["test"])
+    if test is None:
+        return row, "FAIL", "test not in any list"
+    # cycle watchdog: twice the simulated time of the clean run
+    limit = 2 * ends[row["test"]] + WATCHDOG_MARGIN
+    seconds = min(ROW_LIMIT_S, deadline - time.time())
+    if seconds <= 0:
+        return row, "FAIL", "not run, wall-clock limit of the target reached"
+    try:
+        passed, _, fired = simulate(test, folder, limit, seconds)
+    except subprocess.TimeoutExpired:
+        return row, "FAIL", "wall-clock time-out, not a kill"
+    if fired:
+        return row, "killed", f"killed by the cycle watchdog at {limit}"
+    return row, ("survived" if passed else "killed"), "survived" if passed else "killed"
+
+
+def read_proofs():
+    proofs = {}
+    for key, reason in read_notes(PROVED).items():
+        matches = [os.path.join(PROOF_DIR, f"{key}.{ext}") for ext in ("eqy", "sby")]
+        proofs[key] = next((path for path in matches if os.path.exists(path)), None)
+    return proofs
+
+
+def prove(row, build, proof, deadline):
+    folder, problem = build_copy(row, build)
+    if problem:
+        return row, "gone", problem
+    if proof is None:
+        return row, "FAIL", "listed as equivalent, but its proof file is missing"
+    work = os.path.join(folder, "proof")
+    gold = os.path.join(work, "gold")
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(gold, "rtl"))
+    with open(proof) as handle:
+        text = handle.read()
+
+    # a mask line hides an output while its valid bit is low, in both designs alike
+    for line in text.split("\n"):
+        if not line.startswith("# mask\t"):
+            continue
+        _, path, old, new = line.split("\t")
+        for root in (gold, folder):
+            if not replace_line(os.path.join(root, path), old, new):
+                return row, "FAIL", f"mask line not found in {path}: {old}"
+    text = text.replace("@GOLD@", os.path.abspath(gold)).replace("@GATE@", os.path.abspath(folder))
+    name = os.path.basename(proof)
+    with open(os.path.join(work, name), "w") as handle:
+        handle.write(text)
+    tool = "eqy" if name.endswith(".eqy") else "sby"
+    seconds = min(ROW_LIMIT_S, deadline - time.time())
+    if seconds <= 0:
+        return row, "FAIL", "not run, wall-clock limit of the target reached"
+    try:
+        with open(os.path.join(work, "proof.log"), "w") as out:
+            proc = subprocess.run([tool, "-f", name], cwd=work, stdout=out,
+                                  stderr=subprocess.STDOUT, timeout=seconds)
+    except subprocess.TimeoutExpired:
+        return row, "FAIL", f"{tool} proof cut by the wall-clock limit, undecided"
+    with open(os.path.join(work, "proof.log"), errors="replace") as handle:
+        log = handle.read()
+    done = "Successfully proved designs equivalent" if tool == "eqy" else "DONE (PASS, rc=0)"
+    if proc.returncode == 0 and done in log:
+        return row, "equivalent", f"proved equivalent by {tool} ({proof})"
+    return row, "FAIL", f"{tool} proof did not pass ({work}/proof.log)"
+
+
+def replace_line(path, old, new):
     with open(path) as handle:
-        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+        lines = handle.read().split("\n")
+    places = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(places) != 1:
+        return False
+    indent = lines[places[0]][: len(lines[places[0]]) - len(lines[places[0]].lstrip())]
+    lines[places[0]] = indent + new
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def read_notes(path):
+    notes = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                if line.strip() and not line.startswith("#"):
+                    key, _, text = line.strip().partition(" ")
+                    notes[key] = text
+    return notes
 
 
 def run(args):
+    start = time.time()
+    deadline = start + args.limit
     units = read_units()
     rows = [r for r in read_rows() if units.get(r["unit"], {}).get("joined")]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only.split(",")]
     if not rows:
         sys.exit("no mutant rows for units that have joined")
+    for key in ("FLO_SIM", "FLO_SIM_STATUS", "FLO_SIM_LIMIT", "FLO_SIM_END", "FLO_ELAB", "FLO_ELAB_PARAM"):
+        if key not in os.environ:
+            sys.exit(f"{key} is not set; run through make")
     tests = {}
     # a unit test wins over a top-level test of the same name
     for path in ("dv/tests/tests.txt", "dv/unit/tests.txt"):
         for group in ("ci", "mutant"):
             for test in run_tests.parse_list(path, group):
                 tests[test["name"]] = test
-    waived = read_ids(WAIVED)
-    still_open = read_ids(OPEN)
+    waived = read_notes(WAIVED)
+    still_open = read_notes(OPEN)
+    proved = read_proofs()
     os.makedirs(args.build, exist_ok=True)
-    bad, listed = 0, []
+
+    # clean runs give each test's length for the watchdog
+    ends, bad = {}, 0
+    needed = sorted({r["test"] for r in rows if r["test"] in tests and r["id"] not in proved})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: run_row(r, args.build, tests), rows):
-            killed = verdict == "killed"
-            if killed:
+        for name, end, problem in pool.map(lambda t: clean_run(tests[t], args.build, deadline), needed):
+            if problem:
+                print(f"FAIL clean run of {name}: {problem}", flush=True)
+                bad += 1
+            else:
+                ends[name] = end
+    if bad:
+        print(f"{bad} tests cannot serve as mutant tests")
+        sys.exit(1)
+
+    def one(row):
+        if row["id"] in proved:
+            return prove(row, args.build, proved[row["id"]], deadline)
+        return run_row(row, args.build, tests, ends, deadline)
+
+    counts = {}
+    kinds = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict, text in pool.map(one, rows):
+            if verdict == "survived" and row["id"] in waived:
+                status, text = "pass", f"survived, waived: {waived[row['id']]}"
+            elif verdict == "survived" and row["id"] in still_open:
+                status, text = "open", f"survived, listed as open: {still_open[row['id']]}"
+            elif verdict in ("killed", "equivalent"):
                 status = "pass"
-            elif row["id"] in waived:
-                status, verdict = "pass", verdict + " (waived)"
-            elif row["id"] in still_open:
-                status, verdict = "open", verdict + " (listed as open)"
-                listed.append(row["id"])
+            elif verdict == "gone":
+                status = "gone"
             else:
                 status = "FAIL"
-                bad += 1
-            print(f"{status:4} {row['id']} {row['file']}:{row['line']} {row['operator']}: {verdict}", flush=True)
-    if listed:
-        print(f"mutants not killed and listed as open: {' '.join(listed)}")
-    print(f"{len(rows) - bad - len(listed)} passed, {bad} failed")
-    sys.exit(1 if bad else 0)
+            counts[status] = counts.get(status, 0) + 1
+            if status != "gone":
+                kinds[row["kind"]] = kinds.get(row["kind"], 0) + 1
+            print(f"{status:4} {row['id']} {row['kind']:7} {row['file']}:{row['line']} "
+                  f"{row['operator']} [{row['test']}]: {text}", flush=True)
+
+    counted = sum(v for k, v in counts.items() if k != "gone")
+    print(f"{counted} rows, {kinds.get('control', 0)} in control logic and {kinds.get('data', 0)} in data")
+    if counts.get("gone"):
+        print(f"{counts['gone']} rows do not build or lost their line, so they leave the count")
+    if counts.get("open"):
+        print(f"{counts['open']} rows survive and are listed as open")
+    print(f"{counts.get('pass', 0)} passed, {counts.get('FAIL', 0)} failed "
+          f"({time.time() - start:.0f} s)")
+    sys.exit(1 if counts.get("FAIL") else 0)
 
 
 def main():
@@ -263,6 +431,8 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--limit", type=int, default=TARGET_LIMIT_S)
+    run_parser.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
     draw(args) if args.action == "draw" else run(args)
 
