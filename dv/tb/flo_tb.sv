@@ -1527,6 +1527,8 @@ module flo_tb #(
     $display("RESULT regs checked");
   endtask
 
+  `include "flo_tb_mut.svh"
+
   initial begin
     int lag;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
@@ -1578,6 +1580,8 @@ module flo_tb #(
       "flush": test_flush();
       "flush_pause": test_flush_pause();
       "flush_hold": test_flush_hold();
+      "reset_quiet": test_reset_quiet();
+      "multicast_reserve": test_multicast_reserve();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish_test();
