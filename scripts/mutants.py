@@ -387,14 +387,21 @@ def run(args):
         sys.exit(1)
 
     def one(row):
+        began = time.time()
         if row["id"] in proved:
-            return prove(row, args.build, proved[row["id"]], deadline)
-        return run_row(row, args.build, tests, ends, deadline)
+            result = prove(row, args.build, proved[row["id"]], deadline)
+        else:
+            result = run_row(row, args.build, tests, ends, deadline)
+        return result + (time.time() - began,)
 
     counts = {}
     kinds = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict, text in pool.map(one, rows):
+        # proofs take longest, so they start first
+        order = sorted(rows, key=lambda r: r["id"] not in proved)
+        futures = [pool.submit(one, row) for row in order]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, text, seconds = future.result()
             if verdict == "survived" and row["id"] in waived:
                 status, text = "pass", f"survived, waived: {waived[row['id']]}"
             elif verdict == "survived" and row["id"] in still_open:
@@ -409,7 +416,7 @@ def run(args):
             if status != "gone":
                 kinds[row["kind"]] = kinds.get(row["kind"], 0) + 1
             print(f"{status:4} {row['id']} {row['kind']:7} {row['file']}:{row['line']} "
-                  f"{row['operator']} [{row['test']}]: {text}", flush=True)
+                  f"{row['operator']} [{row['test']}]: {text} ({seconds:.0f} s)", flush=True)
 
     counted = sum(v for k, v in counts.items() if k != "gone")
     print(f"{counted} rows, {kinds.get('control', 0)} in control logic and {kinds.get('data', 0)} in data")
