@@ -1,0 +1,2 @@
+-f dv/unit/om/tb_om.f
+dv/unit/om/tb_om_small.sv
