@@ -9,8 +9,8 @@ run    first runs every named test on the unmodified RTL, which must pass and
        gives the test's length in simulated time. Then, for each row of a unit
        that has joined CI, it copies the RTL, applies the fault to the copy,
        reads the copy with synthesis's reader as make elab does, and runs the
-       row's test with a cycle watchdog of twice the clean length. A failing
-       test, or the watchdog, kills the row. A row that does not build, or
+       row's test with a cycle watchdog at one and a half times the clean
+       length. A failing test, or the watchdog, kills the row. A row that does not build, or
        whose line is gone, leaves the count and is reported so. A wall-clock
        time-out is no kill and fails the run, as does the whole run passing
        its wall-clock limit. Rows in dv/mutants/equivalent.txt run their proof
@@ -38,7 +38,7 @@ PROVED = "dv/mutants/equivalent.txt"
 PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 ROW_LIMIT_S = 240
-TARGET_LIMIT_S = 900
+TARGET_LIMIT_S = 600
 WATCHDOG_MARGIN = 1000
 ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
 
@@ -260,8 +260,8 @@ def run_row(row, build, tests, ends, deadline):
     test = tests.get(row["test"])
     if test is None:
         return row, "FAIL", "test not in any list"
-    # cycle watchdog: twice the simulated time of the clean run
-    limit = 2 * ends[row["test"]] + WATCHDOG_MARGIN
+    # cycle watchdog: one and a half times the simulated time of the clean run
+    limit = ends[row["test"]] * 3 // 2 + WATCHDOG_MARGIN
     seconds = min(ROW_LIMIT_S, deadline - time.time())
     if seconds <= 0:
         return row, "FAIL", "not run, wall-clock limit of the target reached"
