@@ -52,6 +52,9 @@
              member, count(COUNT_DELIVERED_MC_PAIR, member * CLASSES + cls) - already, paused, cls);
     check(count(COUNT_DELIVERED_MC_PAIR, member * CLASSES + cls) == already + 1, $sformatf(
           "port %0d got no copy of a multicast cell while port %0d paused class %0d",
-          member, paused, cls));
+          member,
+          paused,
+          cls
+          ));
     drain_within(5000);
   endtask

@@ -68,7 +68,9 @@ module tb_flo_credit_reset;
       if (m_ret_vld !== expect_vld) begin
         errors++;
         if (errors < 5)
-          $display("cycle %0d after reset: m_ret_vld %h, expected %h", cycle, m_ret_vld, expect_vld);
+          $display(
+              "cycle %0d after reset: m_ret_vld %h, expected %h", cycle, m_ret_vld, expect_vld
+          );
       end
       for (int index = 0; index < DESTS * TOTAL; index++) begin
         if (expect_vld[index]) begin
