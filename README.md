@@ -86,6 +86,7 @@ Each figure names the target that measured it.
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | pin, credit, return and fence messages | no error, 680,763 states, 25 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
+| one-line RTL faults (mutants), 15 in control logic and 15 in data | 24 killed, 6 proved equivalent, none waived | 30 rows, at most 2 waived | `make mutants` (`dv/mutants/README.rst`) |
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size, from `make synth-units`
@@ -135,5 +136,5 @@ Work may land with these. A release has none of them.
 | Dispatcher placement rules are only partly shown | `stalled_link_moves` misses its bound at m = 8, and `free_beside_pinned` does not build up the wait it is meant to bound. The dispatcher unit test runs with `HOLD_SLOTS` 8 and `URGENT_SLOTS` 16, not the defaults of 5 and 64. The cycle model of the dispatcher picks a waiting queue's link after the correction, where the RTL now picks it before. |
 | Many paused pairs of one class at one input | With `IM_LOC_CAP` at 16, four or more paused pairs of one class at one input can hold the whole 64-cell class share of that bank, and other flows of that class from that input then run on their reserved cells. One paused pair beside a line-rate flow is tested (`pool_cap_pause`). |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states; only the other classes keep their rate (`multicast_pause`). |
-| Mutants not killed | 14 of the 29 rows (`dv/mutants/open.txt`, a reason each): three hang in a loop that never ends, five change reset values believed but not proved equivalent, and six need tests that do not exist yet (latency histograms, counter blocks past the first, tag lane wrap, errors and returns right after reset). |
+| Mutant proofs are of modules at C(2,2,2) | Six mutants are proved equivalent rather than killed (`dv/mutants/equivalent.txt`). Four of the proofs hold an output at 0 while its valid bit is low, so they rely on the reader of that output, which is named in the file. The dispatcher has no rows in the table yet. |
 | Synthesis reader warnings | warnings of reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
