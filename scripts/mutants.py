@@ -382,8 +382,16 @@ def run(args):
                 bad += 1
             else:
                 ends[name] = end
+    # the unmodified RTL must pass the reader, or no copy can be judged by it
+    baseline = os.path.join(args.build, "clean")
+    os.makedirs(baseline, exist_ok=True)
+    if not os.path.exists(os.path.join(baseline, "rtl")):
+        os.symlink(os.path.abspath("rtl"), os.path.join(baseline, "rtl"))
+    if not elaborates(baseline):
+        print(f"FAIL the unmodified RTL does not pass synthesis's reader ({baseline}/elab.log)")
+        bad += 1
     if bad:
-        print(f"{bad} tests cannot serve as mutant tests")
+        print(f"{bad} checks of the unmodified RTL failed")
         sys.exit(1)
 
     def one(row):
