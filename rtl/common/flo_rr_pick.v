@@ -11,50 +11,48 @@ module flo_rr_pick #(
   localparam IDX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1;
   localparam LEVELS = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
-  wire [           WIDTH-1:0] upper_mask;
-  wire [           WIDTH-1:0] req_upper;
-  wire [           WIDTH-1:0] search;
-  wire [(LEVELS+1)*WIDTH-1:0] below;
+  wire [WIDTH-1:0] upper_mask;
+  wire [WIDTH-1:0] req_upper;
+  wire [WIDTH-1:0] search;
 
   // requests at or above start win, wrap to the bottom otherwise
   assign upper_mask = {WIDTH{1'b1}} << start;
   assign req_upper = req & upper_mask;
   assign search = (|req_upper) ? req_upper : req;
 
-  // parallel prefix or of the bits below each index
+  // Each level of the prefix or is its own wire. One vector holding every
+  // level reads itself, which simulators and lint sort as a false loop.
   genvar level;
-  genvar index;
   generate
-    if (WIDTH > 1) begin : g_shift
-      assign below[WIDTH-1:0] = {search[WIDTH-2:0], 1'b0};
-    end else begin : g_single
-      assign below[0] = 1'b0;
-    end
-
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      for (index = 0; index < WIDTH; index = index + 1) begin : g_index
-        if (index >= (1 << level)) begin : g_or
-          assign below[(level+1)*WIDTH+index] = below[level*WIDTH+index]
-              | below[level*WIDTH+index-(1<<level)];
-        end else begin : g_pass
-          assign below[(level+1)*WIDTH+index] = below[level*WIDTH+index];
-        end
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+      wire [WIDTH-1:0] below;
+      if (level == 0) begin : g_first
+        assign below = search << 1;
+      end else begin : g_next
+        assign below = g_level[level-1].below | (g_level[level-1].below << (1 << (level - 1)));
       end
     end
   endgenerate
 
-  assign gnt = search & ~below[LEVELS*WIDTH+:WIDTH];
+  assign gnt = search & ~g_level[LEVELS].below;
   assign any = |req;
 
   // one-hot to index
+  function [WIDTH-1:0] index_mask;
+    input integer bit_index;
+    integer index;
+    begin
+      for (index = 0; index < WIDTH; index = index + 1) begin
+        index_mask[index] = ((index >> bit_index) & 1) != 0;
+      end
+    end
+  endfunction
+
   genvar idx_bit;
   generate
     for (idx_bit = 0; idx_bit < IDX_W; idx_bit = idx_bit + 1) begin : g_idx
-      wire [WIDTH-1:0] has_bit;
-      for (index = 0; index < WIDTH; index = index + 1) begin : g_member
-        assign has_bit[index] = ((index >> idx_bit) & 1) != 0;
-      end
-      assign gnt_idx[idx_bit] = |(gnt & has_bit);
+      localparam [WIDTH-1:0] HAS_BIT = index_mask(idx_bit);
+      assign gnt_idx[idx_bit] = |(gnt & HAS_BIT);
     end
   endgenerate
 

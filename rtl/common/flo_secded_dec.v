@@ -23,10 +23,16 @@ module flo_secded_dec (
     end
 
     for (bit_index = 0; bit_index < 64; bit_index = bit_index + 1) begin : g_flip
-      wire [7:0] column;
-      for (row = 0; row < 8; row = row + 1) begin : g_column
-        assign column[row] = rows[64*row+bit_index];
-      end
+      wire [7:0] column = {
+        rows[448+bit_index],
+        rows[384+bit_index],
+        rows[320+bit_index],
+        rows[256+bit_index],
+        rows[192+bit_index],
+        rows[128+bit_index],
+        rows[64+bit_index],
+        rows[bit_index]
+      };
       assign flip[bit_index] = syndrome == column;
     end
   endgenerate
