@@ -318,45 +318,42 @@ module flo_om #(
   // read requests per port
   generate
     for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_port
-      wire [           CLASS_W-1:0] class_sel;
-      wire [           CLASSES-1:0] class_hit;
-      wire [ (CLASSES+1)*TAG_W-1:0] tag_chain;
-      wire [             TAG_W-1:0] tag_sel;
-      wire                          queued;
-      wire                          take;
-      wire [            BANK_W-1:0] cell_code;
-      wire [(CENTERS+1)*BANK_W-1:0] cell_chain;
-      wire [         CELL_BITS-1:0] cell_data;
-      wire [      2*BEAT_WORDS-1:0] word_single;
-      wire [      2*BEAT_WORDS-1:0] word_double;
-      wire [         WORD_BITS-1:0] side_word;
-      wire                          side_single;
-      wire                          side_double;
-      wire                          stored_poison;
-      wire                          found_double;
+      wire [     CLASS_W-1:0] class_sel;
+      wire [     CLASSES-1:0] class_hit;
+      wire [       TAG_W-1:0] tag_sel;
+      wire                    queued;
+      wire                    take;
+      wire [      BANK_W-1:0] cell_code;
+      wire [   CELL_BITS-1:0] cell_data;
+      wire [2*BEAT_WORDS-1:0] word_single;
+      wire [2*BEAT_WORDS-1:0] word_double;
+      wire [   WORD_BITS-1:0] side_word;
+      wire                    side_single;
+      wire                    side_double;
+      wire                    stored_poison;
+      wire                    found_double;
 
-      reg                           req_vld_reg;
-      reg                           req_drop_reg;
-      reg  [           CLASS_W-1:0] req_class_reg;
-      reg  [             TAG_W-1:0] req_tag_reg;
-      reg  [          RET_OC_W-1:0] ret_payload;
-      reg                           load_vld_reg;
-      reg  [           CENTERS-1:0] load_select_reg;
-      reg  [           CLASS_W-1:0] load_class_reg;
-      reg  [             LEN_W-1:0] load_len_reg;
-      reg                           out_vld_reg;
-      reg  [         CELL_BITS-1:0] out_data_reg;
-      reg                           out_poison_reg;
-      reg  [           CLASS_W-1:0] out_class_reg;
-      reg  [           STAMP_W-1:0] out_stamp_reg;
-      reg  [            PORT_W-1:0] out_src_reg;
-      reg  [             LEN_W-1:0] out_len_reg;
-      reg                           out_sbe_reg;
-      reg                           out_dbe_reg;
+      reg                     req_vld_reg;
+      reg                     req_drop_reg;
+      reg  [     CLASS_W-1:0] req_class_reg;
+      reg  [       TAG_W-1:0] req_tag_reg;
+      reg  [    RET_OC_W-1:0] ret_payload;
+      reg                     load_vld_reg;
+      reg  [     CENTERS-1:0] load_select_reg;
+      reg  [     CLASS_W-1:0] load_class_reg;
+      reg  [       LEN_W-1:0] load_len_reg;
+      reg                     out_vld_reg;
+      reg  [   CELL_BITS-1:0] out_data_reg;
+      reg                     out_poison_reg;
+      reg  [     CLASS_W-1:0] out_class_reg;
+      reg  [     STAMP_W-1:0] out_stamp_reg;
+      reg  [      PORT_W-1:0] out_src_reg;
+      reg  [       LEN_W-1:0] out_len_reg;
+      reg                     out_sbe_reg;
+      reg                     out_dbe_reg;
 
       assign class_sel = deq_class[port*CLASS_W+:CLASS_W];
-      assign tag_chain[TAG_W-1:0] = {TAG_W{1'b0}};
-      assign tag_sel = tag_chain[CLASSES*TAG_W+:TAG_W];
+      assign tag_sel = g_pop[CLASSES-1].tag_any;
       assign queued = |(class_hit & head_vld[port*CLASSES+:CLASSES]);
       assign take = deq_vld[port] && queued && (phase_reg == PHASE_WRITE);
 
@@ -364,9 +361,17 @@ module flo_om #(
         localparam integer CLASS_INT = class_index;
         localparam [CLASS_W-1:0] CLASS_ID = CLASS_INT[CLASS_W-1:0];
 
+        wire [TAG_W-1:0] tag_own;
+        wire [TAG_W-1:0] tag_any;
+
         assign class_hit[class_index] = class_sel == CLASS_ID;
-        assign tag_chain[(class_index+1)*TAG_W+:TAG_W] = tag_chain[class_index*TAG_W+:TAG_W] |
-            ({TAG_W{class_hit[class_index]}} & tag_head[(port*CLASSES+class_index)*TAG_W+:TAG_W]);
+        assign tag_own = {TAG_W{class_hit[class_index]}} &
+            tag_head[(port*CLASSES+class_index)*TAG_W+:TAG_W];
+        if (class_index == 0) begin : g_first
+          assign tag_any = tag_own;
+        end else begin : g_next
+          assign tag_any = g_pop[class_index-1].tag_any | tag_own;
+        end
         assign tag_pop[port*CLASSES+class_index] = take && class_hit[class_index];
       end
 
@@ -420,12 +425,22 @@ module flo_om #(
       end
 
       // check and correct the cell
-      assign cell_chain[BANK_W-1:0] = {BANK_W{1'b0}};
-      assign cell_code = cell_chain[CENTERS*BANK_W+:BANK_W];
+      assign cell_code = g_cell_sel[CENTERS-1].cell_any;
 
+      // The and-or select is built from one wire per link. A single vector
+      // of partial results reads itself and costs lint and simulation a
+      // false loop.
       for (link = 0; link < CENTERS; link = link + 1) begin : g_cell_sel
-        assign cell_chain[(link+1)*BANK_W+:BANK_W] = cell_chain[link*BANK_W+:BANK_W] |
-            ({BANK_W{load_select_reg[link]}} & bank_rdata[(link*MOD_PORTS+port)*BANK_W+:BANK_W]);
+        wire [BANK_W-1:0] cell_own;
+        wire [BANK_W-1:0] cell_any;
+
+        assign cell_own = {BANK_W{load_select_reg[link]}} &
+            bank_rdata[(link*MOD_PORTS+port)*BANK_W+:BANK_W];
+        if (link == 0) begin : g_first
+          assign cell_any = cell_own;
+        end else begin : g_next
+          assign cell_any = g_cell_sel[link-1].cell_any | cell_own;
+        end
       end
 
       for (word = 0; word < 2 * BEAT_WORDS; word = word + 1) begin : g_word

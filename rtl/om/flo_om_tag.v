@@ -26,26 +26,24 @@ module flo_om_tag #(
   localparam [ROW_W-1:0] LAST_ROW = LAST_ROW_INT[ROW_W-1:0];
   localparam [COUNT_W:0] DEPTH_WIDE = DEPTH_INT[COUNT_W:0];
 
-  reg  [         LANE_W-1:0] tail_lane_reg;
-  reg  [         LANE_W-1:0] tail_lane_next;
-  reg  [          ROW_W-1:0] tail_row_reg;
-  reg  [          ROW_W-1:0] tail_row_next;
-  reg  [         LANE_W-1:0] head_lane_reg;
-  reg  [         LANE_W-1:0] head_lane_next;
-  reg  [          ROW_W-1:0] head_row_reg;
-  reg  [          ROW_W-1:0] head_row_next;
-  reg  [        COUNT_W-1:0] count_reg;
-  reg  [        COUNT_W-1:0] count_next;
-  reg                        overflow_next;
+  reg  [     LANE_W-1:0] tail_lane_reg;
+  reg  [     LANE_W-1:0] tail_lane_next;
+  reg  [      ROW_W-1:0] tail_row_reg;
+  reg  [      ROW_W-1:0] tail_row_next;
+  reg  [     LANE_W-1:0] head_lane_reg;
+  reg  [     LANE_W-1:0] head_lane_next;
+  reg  [      ROW_W-1:0] head_row_reg;
+  reg  [      ROW_W-1:0] head_row_next;
+  reg  [    COUNT_W-1:0] count_reg;
+  reg  [    COUNT_W-1:0] count_next;
+  reg                    overflow_next;
 
-  wire [    LANES*SUM_W-1:0] rank;
-  wire [    LANES*SUM_W-1:0] position;
-  wire [          SUM_W-1:0] push_total;
-  wire [          COUNT_W:0] fill;
-  wire                       do_pop;
-  wire                       accept;
-  wire [    LANES*TAG_W-1:0] lane_head;
-  wire [(LANES+1)*TAG_W-1:0] head_chain;
+  wire [LANES*SUM_W-1:0] position;
+  wire [      SUM_W-1:0] push_total;
+  wire [      COUNT_W:0] fill;
+  wire                   do_pop;
+  wire                   accept;
+  wire [LANES*TAG_W-1:0] lane_head;
 
   function [ROW_W-1:0] next_row;
     input [ROW_W-1:0] row;
@@ -58,19 +56,21 @@ module flo_om_tag #(
   genvar link;
   generate
     for (link = 0; link < LANES; link = link + 1) begin : g_rank
-      if (link == 0) begin : g_first
-        assign rank[SUM_W-1:0] = {SUM_W{1'b0}};
-      end else begin : g_next
-        assign rank[link*SUM_W+:SUM_W] = rank[(link-1)*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, push[link-1]};
-      end
+      wire [SUM_W-1:0] rank;
       wire [SUM_W-1:0] raw_position;
-      assign raw_position = {1'b0, tail_lane_reg} + rank[link*SUM_W+:SUM_W];
+
+      if (link == 0) begin : g_first
+        assign rank = {SUM_W{1'b0}};
+      end else begin : g_next
+        assign rank = g_rank[link-1].rank + {{(SUM_W - 1) {1'b0}}, push[link-1]};
+      end
+      assign raw_position = {1'b0, tail_lane_reg} + rank;
       assign position[link*SUM_W+:SUM_W] = (raw_position >= LANE_COUNT) ?
           raw_position - LANE_COUNT : raw_position;
     end
   endgenerate
 
-  assign push_total = rank[(LANES-1)*SUM_W+:SUM_W] + {{(SUM_W - 1) {1'b0}}, push[LANES-1]};
+  assign push_total = g_rank[LANES-1].rank + {{(SUM_W - 1) {1'b0}}, push[LANES-1]};
   assign do_pop = pop && (count_reg != {COUNT_W{1'b0}});
 
   // a group of pushes that would overflow is dropped whole
@@ -96,13 +96,19 @@ module flo_om_tag #(
       end
 
       // at most one source maps to a lane, so an and-or select is enough
-      wire [(LANES+1)*TAG_W-1:0] chain;
+      wire [TAG_W-1:0] chain;
       assign chain[TAG_W-1:0] = {TAG_W{1'b0}};
       for (source = 0; source < LANES; source = source + 1) begin : g_select
-        assign chain[(source+1)*TAG_W+:TAG_W] = chain[source*TAG_W+:TAG_W] |
-            ({TAG_W{hit[source]}} & push_tag[source*TAG_W+:TAG_W]);
+        wire [TAG_W-1:0] tag_any;
+
+        if (source == 0) begin : g_first
+          assign tag_any = chain | ({TAG_W{hit[source]}} & push_tag[source*TAG_W+:TAG_W]);
+        end else begin : g_next
+          assign tag_any = g_select[source-1].tag_any |
+              ({TAG_W{hit[source]}} & push_tag[source*TAG_W+:TAG_W]);
+        end
       end
-      assign write_tag = chain[LANES*TAG_W+:TAG_W];
+      assign write_tag = g_select[LANES-1].tag_any;
 
       assign write_row = (LANE_ID >= {1'b0, tail_lane_reg}) ? tail_row_reg : next_row(tail_row_reg);
 
@@ -112,9 +118,16 @@ module flo_om_tag #(
         end
       end
 
+      wire [TAG_W-1:0] head_own;
+      wire [TAG_W-1:0] head_any;
+
       assign lane_head[lane*TAG_W+:TAG_W] = entry_reg[head_row_reg];
-      assign head_chain[(lane+1)*TAG_W+:TAG_W] = head_chain[lane*TAG_W+:TAG_W] |
-          ({TAG_W{head_lane_reg == LANE_ID[LANE_W-1:0]}} & lane_head[lane*TAG_W+:TAG_W]);
+      assign head_own = {TAG_W{head_lane_reg == LANE_ID[LANE_W-1:0]}} & lane_head[lane*TAG_W+:TAG_W];
+      if (lane == 0) begin : g_first
+        assign head_any = head_own;
+      end else begin : g_next
+        assign head_any = g_lane[lane-1].head_any | head_own;
+      end
     end
   endgenerate
 
@@ -168,8 +181,7 @@ module flo_om_tag #(
     end
   end
 
-  assign head_chain[TAG_W-1:0] = {TAG_W{1'b0}};
-  assign head_tag = head_chain[LANES*TAG_W+:TAG_W];
+  assign head_tag = g_lane[LANES-1].head_any;
   assign head_vld = count_reg != {COUNT_W{1'b0}};
   assign count    = count_reg;
   assign overflow = overflow_next;
