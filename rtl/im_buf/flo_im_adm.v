@@ -60,7 +60,6 @@ module flo_im_adm (
   reg  [ QUEUES-1:0] avail_reg;
   reg  [CLASSES-1:0] avail_pool_reg;
 
-  wire [CLASS_W-1:0] queue_class    [ 0:QUEUES-1];
   wire [  CAP_W-1:0] class_cap_eff  [0:CLASSES-1];
   wire [  CAP_W-1:0] loc_cap_eff;
   wire [CLASSES-1:0] pool_ok;
@@ -79,13 +78,21 @@ module flo_im_adm (
   genvar q;
   genvar p;
 
-  // class of every queue
-  generate
-    for (q = 0; q < QUEUES; q = q + 1) begin : g_queue_class
-      localparam integer CLASS_INT = q % CLASSES;
-      assign queue_class[q] = CLASS_INT[CLASS_W-1:0];
+  // class of every queue, as a constant table
+  function [QUEUES*CLASS_W-1:0] class_table;
+    input integer unused;
+    integer index;
+    integer b;
+    begin
+      for (index = 0; index < QUEUES; index = index + 1) begin
+        for (b = 0; b < CLASS_W; b = b + 1) begin
+          class_table[index*CLASS_W+b] = ((index % CLASSES) >> b) % 2 != 0;
+        end
+      end
     end
-  endgenerate
+  endfunction
+
+  localparam [QUEUES*CLASS_W-1:0] QUEUE_CLASS = class_table(0);
 
   // caps limited to the class share
   assign loc_cap_eff = (loc_cap < SHARE_CAP) ? loc_cap : SHARE_CAP;
@@ -99,9 +106,9 @@ module flo_im_adm (
 
   // admission
   assign adm_count = count_reg[adm_queue];
-  assign adm_class = queue_class[adm_queue];
+  assign adm_class = QUEUE_CLASS[adm_queue*CLASS_W+:CLASS_W];
   assign rel_count = count_reg[rel_queue];
-  assign rel_class = queue_class[rel_queue];
+  assign rel_class = QUEUE_CLASS[rel_queue*CLASS_W+:CLASS_W];
 
   assign room = (adm_count == {COUNT_W{1'b0}})
       || (({{(WIDE_W - COUNT_W) {1'b0}}, adm_count} <= {2'b00, loc_cap_eff})
@@ -181,9 +188,10 @@ module flo_im_adm (
     end
 
     for (q = 0; q < QUEUES; q = q + 1) begin : g_loc_ok
+      localparam integer CLASS_INT = q % CLASSES;
       assign loc_ok[q] = (count_reg[q] == {COUNT_W{1'b0}})
           || ((({{(WIDE_W - COUNT_W) {1'b0}}, count_reg[q]} + MARGIN)
-          <= ({2'b00, loc_cap_eff} + 1'b1)) && pool_ok[queue_class[q]]);
+          <= ({2'b00, loc_cap_eff} + 1'b1)) && pool_ok[CLASS_INT]);
     end
   endgenerate
 

@@ -35,10 +35,6 @@ module flo_im_check (
   output data_double;
   output ctl_double;
 
-  wire [ CTL_DEST_W-1:0] queue_dest      [0:QUEUES-1];
-  wire [CTL_CLASS_W-1:0] queue_class     [0:QUEUES-1];
-  wire [     QUEUES-1:0] queue_mc;
-
   wire [ CELL_WORDS-1:0] word_single;
   wire [ CELL_WORDS-1:0] word_double;
   wire [            1:0] ctl_single;
@@ -48,19 +44,48 @@ module flo_im_check (
   reg  [  WORD_BITS-1:0] fields_out;
   wire                   poison_in;
 
-  genvar q;
+  wire [ CTL_DEST_W-1:0] queue_dest;
+  wire [CTL_CLASS_W-1:0] queue_class;
+  wire                   queue_mc;
+
   genvar w;
 
-  // destination and class of every queue
-  generate
-    for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
-      localparam integer DEST_INT = (q < UC_QUEUES) ? q / CLASSES : 0;
-      localparam integer CLASS_INT = q % CLASSES;
-      assign queue_dest[q] = DEST_INT[CTL_DEST_W-1:0];
-      assign queue_class[q] = CLASS_INT[CTL_CLASS_W-1:0];
-      assign queue_mc[q] = q >= UC_QUEUES;
+  // destination and class of every queue, as constant tables
+  function [QUEUES*CTL_DEST_W-1:0] dest_table;
+    input integer unused;
+    integer q;
+    integer b;
+    begin
+      dest_table = {(QUEUES * CTL_DEST_W) {1'b0}};
+      for (q = 0; q < UC_QUEUES; q = q + 1) begin
+        for (b = 0; b < CTL_DEST_W; b = b + 1) begin
+          dest_table[q*CTL_DEST_W+b] = ((q / CLASSES) >> b) % 2 != 0;
+        end
+      end
     end
-  endgenerate
+  endfunction
+
+  function [QUEUES*CTL_CLASS_W-1:0] class_table;
+    input integer unused;
+    integer q;
+    integer b;
+    begin
+      for (q = 0; q < QUEUES; q = q + 1) begin
+        for (b = 0; b < CTL_CLASS_W; b = b + 1) begin
+          class_table[q*CTL_CLASS_W+b] = ((q % CLASSES) >> b) % 2 != 0;
+        end
+      end
+    end
+  endfunction
+
+  localparam [QUEUES*CTL_DEST_W-1:0] DEST_TABLE = dest_table(0);
+  localparam [QUEUES*CTL_CLASS_W-1:0] CLASS_TABLE = class_table(0);
+  localparam integer UC_INT = UC_QUEUES;
+  localparam [QUEUE_W-1:0] FIRST_MC = UC_INT[QUEUE_W-1:0];
+
+  assign queue_dest  = DEST_TABLE[in_queue*CTL_DEST_W+:CTL_DEST_W];
+  assign queue_class = CLASS_TABLE[in_queue*CTL_CLASS_W+:CTL_CLASS_W];
+  assign queue_mc    = in_queue >= FIRST_MC;
 
   // data words, corrected and encoded again
   generate
@@ -101,9 +126,9 @@ module flo_im_check (
   // routing fields come from the queue, never from the bank
   always @* begin
     fields_out = {WORD_BITS{1'b0}};
-    fields_out[CTL_DEST_LSB+:CTL_DEST_W] = queue_dest[in_queue];
-    fields_out[CTL_MC_BIT] = queue_mc[in_queue];
-    fields_out[CTL_CLASS_LSB+:CTL_CLASS_W] = queue_class[in_queue];
+    fields_out[CTL_DEST_LSB+:CTL_DEST_W] = queue_dest;
+    fields_out[CTL_MC_BIT] = queue_mc;
+    fields_out[CTL_CLASS_LSB+:CTL_CLASS_W] = queue_class;
     fields_out[CTL_SRC_IN_LSB+:CTL_SRC_IN_W] = SRC_IN;
     fields_out[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = SRC_IM;
     fields_out[CTL_POISON_BIT] = poison_in || (|word_double);
@@ -121,7 +146,7 @@ module flo_im_check (
       .code(out_ctl[CODE_BITS+:CODE_BITS])
   );
 
-  assign out_class   = queue_class[in_queue][CLASS_W-1:0];
+  assign out_class   = queue_class[CLASS_W-1:0];
   assign any_single  = (|word_single) || (|ctl_single);
 
   // a cell poisoned upstream is not counted again
