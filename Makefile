@@ -13,11 +13,11 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top test test-long elab model mutants mutants-draw clean
+.PHONY: all ci lint lint-top test test-long elab coverage model mutants mutants-draw clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab coverage mutants
 
 # lint: both shipped builds in slang, the reduced one in Verilator, which
 # runs out of memory on the full-size build (a listed known issue)
@@ -39,6 +39,11 @@ test-long:
 
 # elab: whole design through synthesis's reader, no latch, loop or bad net
 elab: elab-top
+
+# coverage: line and branch coverage of selected top-level tests in Verilator,
+# merged over the sizes of dv/coverage/runs.txt, with a goal of 90% each
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 # model: protocol models, outside ci
 model:

@@ -1,0 +1,2 @@
+-f dv/tb/tb.f
+dv/coverage/flo_top_cov.sv
