@@ -58,6 +58,7 @@ targets:
 | `make lint` | Verilator `-Wall` and slang on the top level (see the known issues for the sizes) |
 | `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
+| `make coverage` | line and branch coverage of selected top-level tests in Verilator, at reduced sizes (`dv/tests/README.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/mutants.tsv`) |
 
 Outside CI: `make test-long` (full-size acceptance runs), `make model`
@@ -86,6 +87,7 @@ Each figure names the target that measured it.
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | pin, credit, return and fence messages | no error, 680,763 states, 25 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines, 95.0% of branches, 29 of 32 cover points | 90% | `make coverage` |
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size, from `make synth-units`
@@ -127,8 +129,9 @@ Work may land with these. A release has none of them.
 | `flo_im_disp` misses 384 MHz | -52 ps at m = 8 after a second attempt that took the rank search off the path into the class-0 pass (`make synth SYN_TOP=flo_im_disp`), from -400 ps at the first. At m = 16 the first build missed by -1,016 ps, and the second has not been synthesized at m = 16. |
 | `flo_im_buf` fails hold in layout | -323 ps at C(4,4,4), at inputs that drive macro data pins through a deep clock tree (`make pnr`). |
 | Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
-| Verilator lint runs only at C(4,4,4) | At C(8,8,8) Verilator was killed after about five minutes on this machine. slang and synthesis's reader do check the full size. |
-| Coverage and formal targets are not written | Every unit now runs at the top level, so line and branch coverage, the SymbiYosys proofs and their twins as concurrent assertions are due. A Verilator build of the top-level testbench took 42 minutes at C(4,4,4). |
+| Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint on this machine, where its queue, credit, match and candidate blocks alone take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader do check the full size. |
+| Coverage runs at reduced sizes only | `make coverage` merges runs at C(2,2,2) and C(2,4,2) with two classes. C(4,4,4) is left out to keep the target near ten minutes on two cores, and the full size does not fit a Verilator build. |
+| Formal target is not written | The SymbiYosys proofs and their twins as concurrent assertions are due. |
 | ECC counters can undercount | Two stages that report an error for the same source port in one cycle are merged into one count. |
 | Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
 | ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
