@@ -353,7 +353,6 @@ module flo_om #(
       reg                     out_dbe_reg;
 
       assign class_sel = deq_class[port*CLASS_W+:CLASS_W];
-      assign tag_sel = g_pop[CLASSES-1].tag_any;
       assign queued = |(class_hit & head_vld[port*CLASSES+:CLASSES]);
       assign take = deq_vld[port] && queued && (phase_reg == PHASE_WRITE);
 
@@ -374,6 +373,7 @@ module flo_om #(
         end
         assign tag_pop[port*CLASSES+class_index] = take && class_hit[class_index];
       end
+      assign tag_sel = g_pop[CLASSES-1].tag_any;
 
       // pop the tag in the write cycle
       always @(posedge clk) begin
@@ -424,9 +424,6 @@ module flo_om #(
         load_len_reg   <= req_tag_reg[TAG_LEN_LSB+:LEN_W];
       end
 
-      // check and correct the cell
-      assign cell_code = g_cell_sel[CENTERS-1].cell_any;
-
       // The and-or select is built from one wire per link. A single vector
       // of partial results reads itself and costs lint and simulation a
       // false loop.
@@ -442,7 +439,9 @@ module flo_om #(
           assign cell_any = g_cell_sel[link-1].cell_any | cell_own;
         end
       end
+      assign cell_code = g_cell_sel[CENTERS-1].cell_any;
 
+      // check and correct the cell
       for (word = 0; word < 2 * BEAT_WORDS; word = word + 1) begin : g_word
         flo_secded_dec word_dec (
             .code  (cell_code[word*CODE_BITS+:CODE_BITS]),
