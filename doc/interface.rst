@@ -239,16 +239,37 @@ unicast and the multicast of other classes are not affected.
 Fence and flush
 ---------------
 
-Writing 1 to bit k of ``FENCE_REQ`` drains center module k. Software must
-keep at least one center module in service. No new cell is
+Writing 1 to bit k of ``FENCE_REQ`` drains center module k. No new cell is
 sent to it, cells already in it are delivered, and ``FENCE_STATUS[k]`` rises
 when it holds no cell, no cell is on its way to it and no credit return from it
 is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
 the request bit returns the center module to service at once, also while it
 is still draining. Traffic goes on through the other center modules with no
 loss, duplication or reordering. A request while a drain is under way for
-another module is independent of it. At least one center module must stay in
-service.
+another module is independent of it. A module is in service while its
+``FENCE_REQ`` bit is 0, and software must keep at least one module in service.
+
+With ``CTRL.AUTO_FENCE`` set, the block also fences a center module on its
+own after a fatal error that can be attributed to it (see Errors). Hardware
+then sets ``FENCE_REQ[k]`` and ``FENCE_AUTO[k]`` to 1 in the cycle after
+``FATAL_STATUS`` reports the error, and the drain runs exactly as for a
+software request: ``DRAINING``, ``FENCE_STATUS`` and ``INT_RAW.FENCE_DONE``
+follow, and new traffic is dispatched to the other modules. Software returns
+the module to service by writing 0 to ``FENCE_REQ[k]`` as usual and clears
+``FENCE_AUTO[k]`` by writing 1 to it. The rules are:
+
+* Only a module in service is fenced by hardware. An error attributed to a
+  module whose ``FENCE_REQ`` bit is already 1 changes neither register.
+* Hardware never fences the last module in service. When the attributed
+  modules in one cycle include every module still in service, the
+  lowest-numbered of them stays in service and the others are fenced. The
+  module left in service keeps carrying traffic, and its error is reported
+  only through ``FATAL_STATUS``, ``ERR_LOG`` and ``INT_RAW.FATAL``.
+* With ``AUTO_FENCE`` clear, or for an error that cannot be attributed to a
+  center module, no fence is requested.
+* The decision uses ``FENCE_REQ`` as it stood before the cycle, so a software
+  write to ``FENCE_REQ`` in the same cycle is not taken into account, and
+  the hardware set wins for its own bit.
 
 Writing 1 to bit d of ``FLUSH_REQ`` flushes port d: its egress discards every
 cell queued for it, one per slot, ignoring pause and ``m_axis_tready``, and
@@ -266,11 +287,57 @@ ingress to the egress, and so are the control fields that travel with it. A
 single-bit error is corrected and counted in ``ECC_SINGLE`` of the cell's
 (source port, class), once per cell copy and stage whatever the number of
 words corrected. A double-bit error in the data marks the cell poisoned.
-It is counted once in ``ECC_DOUBLE`` and dropped by the egress, and no credit
-changes. A double-bit error in the control fields is fatal: it sets
-``FATAL_STATUS.CTL_DOUBLE`` and ``INT_RAW.FATAL``, and the cell's routing can
-no longer be trusted. ``FATAL_STATUS`` also latches an internal counter that
-would underflow or overflow and a push to a full tag FIFO.
+It is counted once in ``ECC_DOUBLE``, by the stage that found it, and the
+cell is dropped by the egress, and no credit changes. Every report counts:
+when several stages or copies report errors for one (source port, class) in
+the same cycle, the counter rises by the number of reports.
+
+A double-bit error in the control fields is fatal, and so is a control field
+arriving at a CM that decodes to a value out of range (a class of
+``CLASSES`` or more, a unicast destination of ``PORTS`` or more, or a
+multicast cell with no member module). The receiving stage drops the cell
+without counting it in any counter, sets ``FATAL_STATUS.CTL_DOUBLE`` and
+``INT_RAW.FATAL`` and logs cause 6 in ``ERR_LOG``. ``FATAL_STATUS`` also latches an internal counter
+that would underflow or overflow (``COUNT_RANGE``, cause 7) and a push to a
+full tag FIFO (``TAG_OVERFLOW``, cause 8).
+
+A fatal error is attributed to center module k in three cases, and only
+these can start an automatic fence. Note that the cell is lost in every
+case, and that a reset is the only way to recover what is listed as lost.
+
+=====================  ==========================  ==========================  ==========================
+Error                  Lost until reset            Drain of module k           Recovery
+=====================  ==========================  ==========================  ==========================
+control error at the   The cell is dropped at CM   Every other cell in k is    Reset the block.
+input of CM k, on the  k. The IM keeps the CM      delivered, and the other    Clearing ``FENCE_REQ[k]``
+link from IM b         credit it charged for the   queues pinned to k drain    returns k to service, but
+                       cell, and the cell's queue  and move to other modules.  the queue stays pinned to
+                       keeps one cell in flight,   The cell's own queue stays  k and a later fence of k
+                       so its pin to k is never    held in IM b. IM b never    never completes.
+                       released.                   reports k idle, so
+                                                   ``FENCE_STATUS[k]`` never
+                                                   rises and ``DRAINING[k]``
+                                                   stays 1.
+control error at the   The cell is dropped at OM   Module k drains fully and   Leave k fenced, or clear
+input of OM o, on the  o. CM k keeps the OM        ``FENCE_STATUS[k]`` rises.  ``FENCE_REQ[k]`` after
+link from CM k         credit it charged for the   Nothing stays held,         ``FENCE_STATUS[k]``. The
+                       cell's location. The IM's   because CM k returned the   location then has one cell
+                       credit and the pin were     IM's credit when it sent    less of room. Reset the
+                       released when CM k sent     the cell.                   block to restore it.
+                       the cell.
+counter of CM k out    A cell that finds its       As for the first row when   Reset the block.
+of range               crosspoint bank full is     a cell was dropped, so
+                       dropped at CM k. An OM      ``FENCE_STATUS[k]`` may
+                       credit count of CM k that   never rise. Otherwise k
+                       would pass 0 or its         drains fully.
+                       capacity holds at the
+                       limit.
+=====================  ==========================  ==========================  ==========================
+
+Every other fatal error (a control error on reading the IM bank, and a
+counter out of range in an IM, a dispatcher or an OM) has no module to blame.
+It only sets ``FATAL_STATUS``, ``ERR_LOG`` and ``INT_RAW.FATAL``, and a reset
+is required to recover.
 
 Reset
 -----
@@ -306,7 +373,7 @@ Offset      Name                   Access  Reset         Description
 0x0004      ``VERSION``            RO      0x00010000    register map version
 0x0008      ``CONFIG``             RO      parameters    [7:0] n, [15:8] m, [23:16] r, [31:24] c
 0x000C      ``GROUP_COUNT``        RO      ``GROUPS``    multicast groups
-0x0010      ``CTRL``               RW      0             [0] ``AUTO_FENCE``
+0x0010      ``CTRL``               RW      0             [0] ``AUTO_FENCE``, fence on a fatal error
 0x0020      ``INT_RAW``            W1C     0             sticky event bits, table below
 0x0024      ``INT_ENABLE``         RW      0             interrupt enables
 0x0028      ``INT_STATUS``         RO      0             ``INT_RAW & INT_ENABLE``
@@ -322,6 +389,7 @@ Offset      Name                   Access  Reset         Description
 0x0200      ``FENCE_REQ``          RW      0             one bit per center module
 0x0204      ``FENCE_STATUS``       RO      0             center module fenced
 0x0208      ``DRAINING``           RO      0             center module requested and not yet fenced
+0x020C      ``FENCE_AUTO``         W1C     0             ``FENCE_REQ`` bit set by hardware
 0x0210      ``FLUSH_REQ_LO``       RW      0             flush request, ports 0 to 31
 0x0214      ``FLUSH_REQ_HI``       RW      0             flush request, ports 32 to 63
 0x0218      ``FLUSH_EMPTY_LO``     RO      all ones      nothing queued, ports 0 to 31
@@ -366,11 +434,22 @@ the clear leaves the bit set. ``irq`` is registered and follows
 [31] ``VALID``, [19:16] cause code (1 header, 2 framing, 3 no room, 4 ECC
 single, 5 ECC double, 6 control double, 7 counter range, 8 tag FIFO
 overflow), [13:12] class, [5:0] port (the input port for codes 1 to 3, the
-source port otherwise). A write clears it. An error in the same cycle as the
-write is captured.
+source port for codes 4 and 5, and 0 with class 0 for codes 6 to 8). A write
+clears it. An error in the same cycle as the write is captured. Of several
+errors in one cycle the first in this order is captured: ingress errors,
+errors found on reading an IM bank, at a CM output, in the control fields
+arriving at a CM, at an OM link input and on reading an OM bank for a port,
+and then codes 6, 7 and 8. Within each group the lowest port or link index
+wins.
 
 ``FATAL_STATUS`` bits: [0] ``CTL_DOUBLE``, [1] ``COUNT_RANGE``,
 [2] ``TAG_OVERFLOW``. A write of 1 clears a bit.
+
+``FENCE_AUTO`` bit k is set when hardware sets ``FENCE_REQ[k]``. A write
+of 1 clears a bit, and a hardware set in the same cycle leaves it set.
+Clearing ``FENCE_AUTO`` does not change ``FENCE_REQ``. Bits at and above
+``CENTERS`` of ``FENCE_REQ``, ``FENCE_STATUS``, ``DRAINING`` and
+``FENCE_AUTO`` read 0.
 
 ``FENCE_DONE`` is set on the rising edge of ``FENCE_STATUS`` of any center
 module, and ``FLUSH_DONE`` on the rising edge of ``FLUSH_REQ & FLUSH_EMPTY``
@@ -380,10 +459,14 @@ all-zero map leaves the group invalid.
 
 Counters are 32 bits, stop at 0xFFFFFFFF and are cleared by any write,
 whatever its data and strobes. A counter shows an event from the second cycle
-after it. A read
-in the same cycle as an increment returns the value before it, and the
-increment is kept. A write in the same cycle as an increment clears the
-counter and the increment is lost.
+after it, and ``ECC_SINGLE`` and ``ECC_DOUBLE`` from the third, because their
+reports are summed in a pipeline stage of their own. An increment is applied
+in the cycle before the counter shows it. A read in the same cycle as an
+increment returns the value before it, and the increment is kept. A write in
+the same cycle as an increment clears the counter and the increment is lost.
+``ECC_SINGLE`` and ``ECC_DOUBLE`` rise by the number of reports of their
+(source port, class) in the cycle, up to one per stage, link and port that
+reads the cell.
 
 Per-(port, class) counters, at ``0x1000 + (g*4 + p)*0x20``:
 
@@ -419,6 +502,10 @@ counter write and increment                 the counter is 0 afterwards
 ``ERR_LOG`` write and a new error           the new error is captured
 fence request while a drain is under way    each module's drain is independent
 request cleared while draining              the module returns to service at once
+``FENCE_REQ`` write and a hardware fence    the hardware set wins for its bit, the write sets the
+                                            others
+``FENCE_AUTO`` clear and a hardware fence   the bit stays set
+fatal errors of every module in service     the lowest-numbered one stays in service
 flush and pause of one port                 flush wins and discards the paused cells
 pause and a cell already offered            the offered cell finishes
 flush and a cell already offered            the offered cell finishes, discards go on behind it
@@ -557,7 +644,9 @@ to j anywhere in its pipeline and every credit count it keeps for j at zero.
 The fence unit waits 16 cycles after the request, longer than the drop takes
 to pass every dispatcher's grant stage and the report to come back, and then
 declares j fenced when every dispatcher reports idle. A new request restarts
-the wait. A pin is released only by a return from the center module, never
+the wait. Each center module reports its fatal errors to ``flo_fence`` as a
+pulse, together with the OM input links from it: a control error or a
+counter out of range in CM j, and a control error at any OM input from CM j. A pin is released only by a return from the center module, never
 when the cell is sent, and a fenced center module keeps taking returns from
 the output modules.
 
