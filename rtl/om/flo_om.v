@@ -32,6 +32,7 @@ module flo_om #(
     ecc_sbe_vld,
     ecc_dbe_vld,
     fatal_ctl_double,
+    fatal_ctl_link,
     fatal_count_range,
     fatal_tag_overflow
 );
@@ -89,6 +90,7 @@ module flo_om #(
   output wire [MOD_PORTS-1:0] ecc_sbe_vld;
   output wire [MOD_PORTS-1:0] ecc_dbe_vld;
   output wire fatal_ctl_double;
+  output wire [CENTERS-1:0] fatal_ctl_link;
   output wire fatal_count_range;
   output wire fatal_tag_overflow;
 
@@ -131,6 +133,7 @@ module flo_om #(
   wire [   MOD_PORTS*OM_ADDR_W-1:0] req_addr;
 
   reg                               fatal_ctl_reg;
+  reg  [               CENTERS-1:0] fatal_link_reg;
   reg                               fatal_range_reg;
   reg                               fatal_tag_reg;
 
@@ -599,16 +602,19 @@ module flo_om #(
   always @(posedge clk) begin
     if (rst) begin
       fatal_ctl_reg   <= 1'b0;
+      fatal_link_reg  <= {CENTERS{1'b0}};
       fatal_range_reg <= 1'b0;
       fatal_tag_reg   <= 1'b0;
     end else begin
       fatal_ctl_reg   <= |link_ctl_bad;
+      fatal_link_reg  <= link_ctl_bad;
       fatal_range_reg <= |link_no_room;
       fatal_tag_reg   <= |tag_overflow;
     end
   end
 
   assign fatal_ctl_double   = fatal_ctl_reg;
+  assign fatal_ctl_link     = fatal_link_reg;
   assign fatal_count_range  = fatal_range_reg;
   assign fatal_tag_overflow = fatal_tag_reg;
 
