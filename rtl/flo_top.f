@@ -10,5 +10,5 @@
 -f rtl/fence/files.f
 -f rtl/regs/files.f
 -f rtl/stats/files.f
-rtl/top/flo_ecc_merge.v
+rtl/top/flo_err_record.v
 rtl/top/flo_top.v

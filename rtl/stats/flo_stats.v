@@ -12,10 +12,13 @@ module flo_stats (
     drop_poison_class,
     drop_flush_vld,
     drop_flush_class,
-    ecc_single_vld,
-    ecc_single_class,
-    ecc_double_vld,
-    ecc_double_class,
+    ecc_bank_single,
+    ecc_bank_double,
+    ecc_bank_class,
+    ecc_single,
+    ecc_double,
+    ecc_port,
+    ecc_class,
     hdr_err_vld,
     frame_err_vld,
     stats_rd_en,
@@ -28,6 +31,8 @@ module flo_stats (
   parameter CENTERS = 8;
   parameter MODULES = 8;
   parameter CLASSES = 4;
+  parameter ECC_DOUBLE_SOURCES = CENTERS * MODULES + MOD_PORTS * MODULES;
+  parameter ECC_SOURCES = ECC_DOUBLE_SOURCES + 2 * CENTERS * MODULES;
 
   `include "flo_defs.vh"
 
@@ -47,6 +52,9 @@ module flo_stats (
   localparam KIND_ECC_SINGLE = 5;
   localparam KIND_ECC_DOUBLE = 6;
   localparam KINDS = 7;
+  localparam EVENT_KINDS = 5;
+  localparam SINGLE_W = $clog2(ECC_SOURCES + 2);
+  localparam DOUBLE_W = $clog2(ECC_DOUBLE_SOURCES + 2);
 
   // counter windows as word addresses
   localparam [STATS_ADDR_W-1:0] CELL_BASE = 12'h400;
@@ -72,10 +80,13 @@ module flo_stats (
   input [PORTS*CLASS_W-1:0] drop_poison_class;
   input [PORTS-1:0] drop_flush_vld;
   input [PORTS*CLASS_W-1:0] drop_flush_class;
-  input [PORTS-1:0] ecc_single_vld;
-  input [PORTS*CLASS_W-1:0] ecc_single_class;
-  input [PORTS-1:0] ecc_double_vld;
-  input [PORTS*CLASS_W-1:0] ecc_double_class;
+  input [PORTS-1:0] ecc_bank_single;
+  input [PORTS-1:0] ecc_bank_double;
+  input [PORTS*CLASS_W-1:0] ecc_bank_class;
+  input [ECC_SOURCES-1:0] ecc_single;
+  input [ECC_DOUBLE_SOURCES-1:0] ecc_double;
+  input [ECC_SOURCES*PORT_W-1:0] ecc_port;
+  input [ECC_SOURCES*CLASS_W-1:0] ecc_class;
   input [PORTS-1:0] hdr_err_vld;
   input [PORTS-1:0] frame_err_vld;
   input stats_rd_en;
@@ -83,8 +94,8 @@ module flo_stats (
   input [STATS_ADDR_W-1:0] stats_addr;
   output [COUNT_W-1:0] stats_rd_data;
 
-  reg     [                KINDS*PORTS-1:0] evt_vld_reg;
-  reg     [        KINDS*PORTS*CLASS_W-1:0] evt_class_reg;
+  reg     [          EVENT_KINDS*PORTS-1:0] evt_vld_reg;
+  reg     [  EVENT_KINDS*PORTS*CLASS_W-1:0] evt_class_reg;
   reg     [                PORTS*BIN_W-1:0] evt_bin_reg;
   reg     [                      PORTS-1:0] hdr_err_reg;
   reg     [                      PORTS-1:0] frame_err_reg;
@@ -92,8 +103,10 @@ module flo_stats (
   reg     [                PORTS*BIN_W-1:0] bin;
   integer                                   port;
 
-  wire    [                KINDS*PORTS-1:0] evt_vld;
-  wire    [        KINDS*PORTS*CLASS_W-1:0] evt_class;
+  wire    [          EVENT_KINDS*PORTS-1:0] evt_vld;
+  wire    [  EVENT_KINDS*PORTS*CLASS_W-1:0] evt_class;
+  wire    [     PORTS*CLASSES*SINGLE_W-1:0] single_inc;
+  wire    [     PORTS*CLASSES*DOUBLE_W-1:0] double_inc;
   wire    [                           10:0] cell_offset;
   wire    [         CELL_SLOTS*COUNT_W-1:0] cell_view;
   wire    [         PORT_SLOTS*COUNT_W-1:0] port_view;
@@ -118,15 +131,11 @@ module flo_stats (
   assign evt_vld[KIND_DROP_ROOM*PORTS+:PORTS] = drop_room_vld;
   assign evt_vld[KIND_DROP_POISON*PORTS+:PORTS] = drop_poison_vld;
   assign evt_vld[KIND_DROP_FLUSH*PORTS+:PORTS] = drop_flush_vld;
-  assign evt_vld[KIND_ECC_SINGLE*PORTS+:PORTS] = ecc_single_vld;
-  assign evt_vld[KIND_ECC_DOUBLE*PORTS+:PORTS] = ecc_double_vld;
   assign evt_class[KIND_CELLS_IN*PORTS*CLASS_W+:PORTS*CLASS_W] = cell_in_class;
   assign evt_class[KIND_CELLS_OUT*PORTS*CLASS_W+:PORTS*CLASS_W] = cell_out_class;
   assign evt_class[KIND_DROP_ROOM*PORTS*CLASS_W+:PORTS*CLASS_W] = drop_room_class;
   assign evt_class[KIND_DROP_POISON*PORTS*CLASS_W+:PORTS*CLASS_W] = drop_poison_class;
   assign evt_class[KIND_DROP_FLUSH*PORTS*CLASS_W+:PORTS*CLASS_W] = drop_flush_class;
-  assign evt_class[KIND_ECC_SINGLE*PORTS*CLASS_W+:PORTS*CLASS_W] = ecc_single_class;
-  assign evt_class[KIND_ECC_DOUBLE*PORTS*CLASS_W+:PORTS*CLASS_W] = ecc_double_class;
 
   // latency bin, eight cycles wide, the last bin open ended
   always @* begin
@@ -142,7 +151,7 @@ module flo_stats (
   // event register, every counter lags its event by one cycle
   always @(posedge clk) begin
     if (rst) begin
-      evt_vld_reg   <= {(KINDS * PORTS) {1'b0}};
+      evt_vld_reg   <= {(EVENT_KINDS * PORTS) {1'b0}};
       hdr_err_reg   <= {PORTS{1'b0}};
       frame_err_reg <= {PORTS{1'b0}};
     end else begin
@@ -153,6 +162,28 @@ module flo_stats (
     evt_class_reg <= evt_class;
     evt_bin_reg   <= bin;
   end
+
+  // ecc reports, summed a cycle later than the other events
+  flo_stats_ecc #(
+      .MOD_PORTS     (MOD_PORTS),
+      .CENTERS       (CENTERS),
+      .MODULES       (MODULES),
+      .CLASSES       (CLASSES),
+      .SOURCES       (ECC_SOURCES),
+      .DOUBLE_SOURCES(ECC_DOUBLE_SOURCES)
+  ) ecc (
+      .clk        (clk),
+      .rst        (rst),
+      .bank_single(ecc_bank_single),
+      .bank_double(ecc_bank_double),
+      .bank_class (ecc_bank_class),
+      .src_single (ecc_single),
+      .src_double (ecc_double),
+      .src_port   (ecc_port),
+      .src_class  (ecc_class),
+      .single_inc (single_inc),
+      .double_inc (double_inc)
+  );
 
   // address decode
   assign cell_offset = stats_addr[10:0] - CELL_BASE[10:0];
@@ -182,16 +213,40 @@ module flo_stats (
         assign lane_hit   = stats_wr_en && in_cell && cell_port == PORT_ID && cell_kind == KIND_ID;
         assign lane_clear = lane_hit ? class_onehot(cell_class) : {CLASSES{1'b0}};
 
-        flo_stats_lane #(
-            .CLASSES(CLASSES)
-        ) lane (
-            .clk      (clk),
-            .rst      (rst),
-            .evt_vld  (evt_vld_reg[kind*PORTS+g]),
-            .evt_class(evt_class_reg[(kind*PORTS+g)*CLASS_W+:CLASS_W]),
-            .clear    (lane_clear),
-            .count    (lane_count[(g*KINDS+kind)*CLASSES*COUNT_W+:CLASSES*COUNT_W])
-        );
+        if (kind == KIND_ECC_SINGLE) begin : g_single
+          flo_stats_sum #(
+              .CLASSES(CLASSES),
+              .INC_W  (SINGLE_W)
+          ) lane (
+              .clk  (clk),
+              .rst  (rst),
+              .inc  (single_inc[g*CLASSES*SINGLE_W+:CLASSES*SINGLE_W]),
+              .clear(lane_clear),
+              .count(lane_count[(g*KINDS+kind)*CLASSES*COUNT_W+:CLASSES*COUNT_W])
+          );
+        end else if (kind == KIND_ECC_DOUBLE) begin : g_double
+          flo_stats_sum #(
+              .CLASSES(CLASSES),
+              .INC_W  (DOUBLE_W)
+          ) lane (
+              .clk  (clk),
+              .rst  (rst),
+              .inc  (double_inc[g*CLASSES*DOUBLE_W+:CLASSES*DOUBLE_W]),
+              .clear(lane_clear),
+              .count(lane_count[(g*KINDS+kind)*CLASSES*COUNT_W+:CLASSES*COUNT_W])
+          );
+        end else begin : g_event
+          flo_stats_lane #(
+              .CLASSES(CLASSES)
+          ) lane (
+              .clk      (clk),
+              .rst      (rst),
+              .evt_vld  (evt_vld_reg[kind*PORTS+g]),
+              .evt_class(evt_class_reg[(kind*PORTS+g)*CLASS_W+:CLASS_W]),
+              .clear    (lane_clear),
+              .count    (lane_count[(g*KINDS+kind)*CLASSES*COUNT_W+:CLASSES*COUNT_W])
+          );
+        end
       end
 
       // per-port error counters

@@ -46,17 +46,20 @@ module flo_top #(
   localparam SRC_CM_CTL = SRC_CM_DATA + CENTERS * MODULES;
   localparam SRC_OM_LINK = SRC_CM_CTL + CENTERS * MODULES;
   localparam SRC_OM_PORT = SRC_OM_LINK + MODULES * CENTERS;
-  localparam ERR_SOURCES = SRC_OM_PORT + PORTS;
+  localparam SRC_FATAL = SRC_OM_PORT + PORTS;
+  localparam FATAL_W = 3;
+  localparam ERR_SOURCES = SRC_FATAL + FATAL_W;
   localparam ERR_CAUSE_W = 4;
   localparam ERR_PORT_W = 6;
   localparam ERR_CLASS_W = 2;
-  localparam FATAL_W = 3;
 
-  localparam [ERR_CAUSE_W-1:0] CAUSE_HEADER = 4'd1;
-  localparam [ERR_CAUSE_W-1:0] CAUSE_FRAME = 4'd2;
-  localparam [ERR_CAUSE_W-1:0] CAUSE_ROOM = 4'd3;
-  localparam [ERR_CAUSE_W-1:0] CAUSE_SINGLE = 4'd4;
-  localparam [ERR_CAUSE_W-1:0] CAUSE_DOUBLE = 4'd5;
+  // ecc reports of any source port, those that can carry a double error first
+  localparam ECC_CM_DATA = 0;
+  localparam ECC_OM_PORT = ECC_CM_DATA + CENTERS * MODULES;
+  localparam ECC_DOUBLE_SOURCES = ECC_OM_PORT + PORTS;
+  localparam ECC_CM_CTL = ECC_DOUBLE_SOURCES;
+  localparam ECC_OM_LINK = ECC_CM_CTL + CENTERS * MODULES;
+  localparam ECC_SOURCES = ECC_OM_LINK + MODULES * CENTERS;
 
   // registers
   wire [                             CAP_W-1:0] im_loc_cap;
@@ -111,10 +114,13 @@ module flo_top #(
   wire [                     PORTS*CLASS_W-1:0] out_poison_class;
   wire [                             PORTS-1:0] out_flush;
   wire [                     PORTS*CLASS_W-1:0] out_flush_class;
-  wire [                             PORTS-1:0] ecc_single_vld;
-  wire [                     PORTS*CLASS_W-1:0] ecc_single_class;
-  wire [                             PORTS-1:0] ecc_double_vld;
-  wire [                     PORTS*CLASS_W-1:0] ecc_double_class;
+  wire [                             PORTS-1:0] bank_ecc_single;
+  wire [                             PORTS-1:0] bank_ecc_double;
+  wire [                     PORTS*CLASS_W-1:0] bank_ecc_class;
+  wire [                       ECC_SOURCES-1:0] report_single;
+  wire [                ECC_DOUBLE_SOURCES-1:0] report_double;
+  wire [                ECC_SOURCES*PORT_W-1:0] report_port;
+  wire [               ECC_SOURCES*CLASS_W-1:0] report_class;
   wire [                                  31:0] stats_rd_data;
 
   // input side links, index b*CENTERS + j
@@ -302,28 +308,43 @@ module flo_top #(
           .fatal       (disp_fatal_range[im])
       );
 
+      assign bank_ecc_single[im*MOD_PORTS+:MOD_PORTS] = ecc_sbe_vld;
+      assign bank_ecc_double[im*MOD_PORTS+:MOD_PORTS] = ecc_dbe_vld;
+      assign bank_ecc_class[im*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = ecc_class;
+
       // error records
       genvar port;
       for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_err
         localparam integer GLOBAL = im * MOD_PORTS + port;
         localparam integer IN_SOURCE = SRC_INGRESS + GLOBAL;
         localparam integer IM_SOURCE = SRC_IM + GLOBAL;
-        assign err_vld[IN_SOURCE] = evt_hdr_err[port] | evt_frm_err[port] | evt_room_drop[port];
-        assign err_cause[IN_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
-            evt_frm_err[port] ? CAUSE_FRAME : (evt_hdr_err[port] ? CAUSE_HEADER : CAUSE_ROOM);
-        assign err_port[IN_SOURCE*ERR_PORT_W+:ERR_PORT_W] = GLOBAL[ERR_PORT_W-1:0];
-        assign err_class[IN_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, evt_class[port*CLASS_W+:CLASS_W]
-        };
-        assign err_vld[IM_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
-        assign err_cause[IM_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
-            ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[IM_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
-          {(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[port*PORT_W+:PORT_W]
-        };
-        assign err_class[IM_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[port*CLASS_W+:CLASS_W]
-        };
+        localparam [PORT_W-1:0] PORT_ID = GLOBAL[PORT_W-1:0];
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_in_record (
+            .hit({5'd0, evt_room_drop[port], evt_frm_err[port], evt_hdr_err[port]}),
+            .port(PORT_ID),
+            .class_id(evt_class[port*CLASS_W+:CLASS_W]),
+            .vld(err_vld[IN_SOURCE]),
+            .cause(err_cause[IN_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[IN_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[IN_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_im_record (
+            .hit({3'd0, ecc_dbe_vld[port], ecc_sbe_vld[port], 3'd0}),
+            .port(ecc_port[port*PORT_W+:PORT_W]),
+            .class_id(ecc_class[port*CLASS_W+:CLASS_W]),
+            .vld(err_vld[IM_SOURCE]),
+            .cause(err_cause[IM_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[IM_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[IM_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
       end
     end
   endgenerate
@@ -378,23 +399,42 @@ module flo_top #(
       for (lane = 0; lane < MODULES; lane = lane + 1) begin : g_err
         localparam integer DATA_SOURCE = SRC_CM_DATA + cm * MODULES + lane;
         localparam integer CTL_SOURCE = SRC_CM_CTL + cm * MODULES + lane;
-        assign err_vld[DATA_SOURCE] = ecc_sbe_vld[lane] | ecc_dbe_vld[lane];
-        assign err_cause[DATA_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
-            ecc_dbe_vld[lane] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[DATA_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
-          {(ERR_PORT_W - PORT_W) {1'b0}}, ecc_port[lane*PORT_W+:PORT_W]
-        };
-        assign err_class[DATA_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ecc_class[lane*CLASS_W+:CLASS_W]
-        };
-        assign err_vld[CTL_SOURCE] = ctl_sbe_vld[lane];
-        assign err_cause[CTL_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
-        assign err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
-          {(ERR_PORT_W - PORT_W) {1'b0}}, ctl_sbe_port[lane*PORT_W+:PORT_W]
-        };
-        assign err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, ctl_sbe_class[lane*CLASS_W+:CLASS_W]
-        };
+        localparam integer DATA_REPORT = ECC_CM_DATA + cm * MODULES + lane;
+        localparam integer CTL_REPORT = ECC_CM_CTL + cm * MODULES + lane;
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_data_record (
+            .hit({3'd0, ecc_dbe_vld[lane], ecc_sbe_vld[lane], 3'd0}),
+            .port(ecc_port[lane*PORT_W+:PORT_W]),
+            .class_id(ecc_class[lane*CLASS_W+:CLASS_W]),
+            .vld(err_vld[DATA_SOURCE]),
+            .cause(err_cause[DATA_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[DATA_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[DATA_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_ctl_record (
+            .hit({4'd0, ctl_sbe_vld[lane], 3'd0}),
+            .port(ctl_sbe_port[lane*PORT_W+:PORT_W]),
+            .class_id(ctl_sbe_class[lane*CLASS_W+:CLASS_W]),
+            .vld(err_vld[CTL_SOURCE]),
+            .cause(err_cause[CTL_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        assign report_single[DATA_REPORT] = ecc_sbe_vld[lane];
+        assign report_double[DATA_REPORT] = ecc_dbe_vld[lane];
+        assign report_port[DATA_REPORT*PORT_W+:PORT_W] = ecc_port[lane*PORT_W+:PORT_W];
+        assign report_class[DATA_REPORT*CLASS_W+:CLASS_W] = ecc_class[lane*CLASS_W+:CLASS_W];
+        assign report_single[CTL_REPORT] = ctl_sbe_vld[lane];
+        assign report_port[CTL_REPORT*PORT_W+:PORT_W] = ctl_sbe_port[lane*PORT_W+:PORT_W];
+        assign report_class[CTL_REPORT*CLASS_W+:CLASS_W] = ctl_sbe_class[lane*CLASS_W+:CLASS_W];
       end
     end
   endgenerate
@@ -515,28 +555,48 @@ module flo_top #(
       genvar lane;
       for (lane = 0; lane < CENTERS; lane = lane + 1) begin : g_link_err
         localparam integer LINK_SOURCE = SRC_OM_LINK + om * CENTERS + lane;
-        assign err_vld[LINK_SOURCE] = link_sbe_vld[lane];
-        assign err_cause[LINK_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] = CAUSE_SINGLE;
-        assign err_port[LINK_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
-          {(ERR_PORT_W - PORT_W) {1'b0}}, link_sbe_src[lane*PORT_W+:PORT_W]
-        };
-        assign err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, link_sbe_class[lane*CLASS_W+:CLASS_W]
-        };
+        localparam integer LINK_REPORT = ECC_OM_LINK + om * CENTERS + lane;
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_link_record (
+            .hit({4'd0, link_sbe_vld[lane], 3'd0}),
+            .port(link_sbe_src[lane*PORT_W+:PORT_W]),
+            .class_id(link_sbe_class[lane*CLASS_W+:CLASS_W]),
+            .vld(err_vld[LINK_SOURCE]),
+            .cause(err_cause[LINK_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[LINK_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        assign report_single[LINK_REPORT] = link_sbe_vld[lane];
+        assign report_port[LINK_REPORT*PORT_W+:PORT_W] = link_sbe_src[lane*PORT_W+:PORT_W];
+        assign report_class[LINK_REPORT*CLASS_W+:CLASS_W] = link_sbe_class[lane*CLASS_W+:CLASS_W];
       end
 
       genvar port;
       for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_port_err
         localparam integer PORT_SOURCE = SRC_OM_PORT + om * MOD_PORTS + port;
-        assign err_vld[PORT_SOURCE] = ecc_sbe_vld[port] | ecc_dbe_vld[port];
-        assign err_cause[PORT_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W] =
-            ecc_dbe_vld[port] ? CAUSE_DOUBLE : CAUSE_SINGLE;
-        assign err_port[PORT_SOURCE*ERR_PORT_W+:ERR_PORT_W] = {
-          {(ERR_PORT_W - PORT_W) {1'b0}}, rd_src[port*PORT_W+:PORT_W]
-        };
-        assign err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W] = {
-          {(ERR_CLASS_W - CLASS_W) {1'b0}}, rd_class[port*CLASS_W+:CLASS_W]
-        };
+        localparam integer PORT_REPORT = ECC_OM_PORT + om * MOD_PORTS + port;
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_port_record (
+            .hit({3'd0, ecc_dbe_vld[port], ecc_sbe_vld[port], 3'd0}),
+            .port(rd_src[port*PORT_W+:PORT_W]),
+            .class_id(rd_class[port*CLASS_W+:CLASS_W]),
+            .vld(err_vld[PORT_SOURCE]),
+            .cause(err_cause[PORT_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[PORT_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        assign report_single[PORT_REPORT] = ecc_sbe_vld[port];
+        assign report_double[PORT_REPORT] = ecc_dbe_vld[port];
+        assign report_port[PORT_REPORT*PORT_W+:PORT_W] = rd_src[port*PORT_W+:PORT_W];
+        assign report_class[PORT_REPORT*CLASS_W+:CLASS_W] = rd_class[port*CLASS_W+:CLASS_W];
       end
     end
   endgenerate
@@ -590,10 +650,30 @@ module flo_top #(
       .draining    (draining)
   );
 
-  // fatal causes
+  // fatal causes, also logged after every other error
   assign fatal[0] = |{im_fatal_ctl, cm_fatal_ctl, om_fatal_ctl};
   assign fatal[1] = |{im_fatal_range, disp_fatal_range, cm_fatal_range, om_fatal_range};
   assign fatal[2] = |om_fatal_tag;
+
+  genvar fatal_index;
+  generate
+    for (fatal_index = 0; fatal_index < FATAL_W; fatal_index = fatal_index + 1) begin : g_fatal_err
+      localparam integer FATAL_SOURCE = SRC_FATAL + fatal_index;
+
+      flo_err_record #(
+          .PORT_W (1),
+          .CLASS_W(1)
+      ) u_fatal_record (
+          .hit({fatal[fatal_index] ? (3'b001 << fatal_index) : 3'b000, 5'd0}),
+          .port(1'b0),
+          .class_id(1'b0),
+          .vld(err_vld[FATAL_SOURCE]),
+          .cause(err_cause[FATAL_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+          .record_port(err_port[FATAL_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+          .record_class(err_class[FATAL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+      );
+    end
+  endgenerate
 
   // registers
   flo_regs #(
@@ -646,30 +726,13 @@ module flo_top #(
   );
 
   // statistics
-  flo_ecc_merge #(
-      .MOD_PORTS(MOD_PORTS),
-      .CENTERS  (CENTERS),
-      .MODULES  (MODULES),
-      .CLASSES  (CLASSES),
-      .SOURCES  (ERR_SOURCES),
-      .CAUSE_W  (ERR_CAUSE_W),
-      .FIELD_W  (ERR_PORT_W)
-  ) u_ecc_merge (
-      .err_vld         (err_vld),
-      .err_cause       (err_cause),
-      .err_port        (err_port),
-      .err_class       (err_class),
-      .ecc_single_vld  (ecc_single_vld),
-      .ecc_single_class(ecc_single_class),
-      .ecc_double_vld  (ecc_double_vld),
-      .ecc_double_class(ecc_double_class)
-  );
-
   flo_stats #(
-      .MOD_PORTS(MOD_PORTS),
-      .CENTERS  (CENTERS),
-      .MODULES  (MODULES),
-      .CLASSES  (CLASSES)
+      .MOD_PORTS         (MOD_PORTS),
+      .CENTERS           (CENTERS),
+      .MODULES           (MODULES),
+      .CLASSES           (CLASSES),
+      .ECC_DOUBLE_SOURCES(ECC_DOUBLE_SOURCES),
+      .ECC_SOURCES       (ECC_SOURCES)
   ) u_stats (
       .clk              (clk),
       .rst              (rst),
@@ -684,10 +747,13 @@ module flo_top #(
       .drop_poison_class(out_poison_class),
       .drop_flush_vld   (out_flush),
       .drop_flush_class (out_flush_class),
-      .ecc_single_vld   (ecc_single_vld),
-      .ecc_single_class (ecc_single_class),
-      .ecc_double_vld   (ecc_double_vld),
-      .ecc_double_class (ecc_double_class),
+      .ecc_bank_single  (bank_ecc_single),
+      .ecc_bank_double  (bank_ecc_double),
+      .ecc_bank_class   (bank_ecc_class),
+      .ecc_single       (report_single),
+      .ecc_double       (report_double),
+      .ecc_port         (report_port),
+      .ecc_class        (report_class),
       .hdr_err_vld      (in_hdr_err),
       .frame_err_vld    (in_frm_err),
       .stats_rd_en      (stats_rd_en),

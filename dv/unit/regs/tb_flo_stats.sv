@@ -12,6 +12,10 @@ module tb_flo_stats #(
   localparam int KINDS = 7;
   localparam int BINS = 16;
   localparam int KIND_CELLS_OUT = 1;
+  localparam int KIND_ECC_SINGLE = 5;
+  localparam int KIND_ECC_DOUBLE = 6;
+  localparam int DOUBLE_SOURCES = CENTERS * MODULES + PORTS;
+  localparam int SOURCES = DOUBLE_SOURCES + 2 * CENTERS * MODULES;
   localparam logic [31:0] MAX = 32'hFFFFFFFF;
 
   logic clk = 1'b0;
@@ -22,6 +26,10 @@ module tb_flo_stats #(
   logic [PORTS*STAMP_W-1:0] cell_out_latency;
   logic [PORTS-1:0] hdr_err_vld;
   logic [PORTS-1:0] frame_err_vld;
+  logic [SOURCES-1:0] src_single;
+  logic [DOUBLE_SOURCES-1:0] src_double;
+  logic [SOURCES*PORT_W-1:0] src_port;
+  logic [SOURCES*CLASS_W-1:0] src_class;
   logic stats_rd_en;
   logic stats_wr_en;
   logic [11:0] stats_addr;
@@ -46,10 +54,13 @@ module tb_flo_stats #(
       .drop_poison_class(evt_class[3]),
       .drop_flush_vld   (evt_vld[4]),
       .drop_flush_class (evt_class[4]),
-      .ecc_single_vld   (evt_vld[5]),
-      .ecc_single_class (evt_class[5]),
-      .ecc_double_vld   (evt_vld[6]),
-      .ecc_double_class (evt_class[6]),
+      .ecc_bank_single  (evt_vld[KIND_ECC_SINGLE]),
+      .ecc_bank_double  (evt_vld[KIND_ECC_DOUBLE]),
+      .ecc_bank_class   (evt_class[KIND_ECC_SINGLE]),
+      .ecc_single       (src_single),
+      .ecc_double       (src_double),
+      .ecc_port         (src_port),
+      .ecc_class        (src_class),
       .hdr_err_vld      (hdr_err_vld),
       .frame_err_vld    (frame_err_vld),
       .stats_rd_en      (stats_rd_en),
@@ -60,10 +71,15 @@ module tb_flo_stats #(
 
   always #5 clk = ~clk;
 
-  // counter model, keyed by word address; events reach it one cycle late
+  // counter model, keyed by word address; events reach it one cycle late,
+  // ecc reports two cycles late
   logic [31:0] model[int];
   int pending[int];
   int arriving[int];
+  int pending_ecc[int];
+  int summed_ecc[int];
+  int arriving_ecc[int];
+  int largest_step = 0;
 
   int errors = 0;
   int reads = 0;
@@ -102,11 +118,24 @@ module tb_flo_stats #(
   // events of the ending cycle, counted at the next edge
   task automatic collect();
     pending.delete();
+    pending_ecc.delete();
+    for (int source = 0; source < SOURCES; source++) begin
+      automatic int g = src_port[source*PORT_W+:PORT_W];
+      automatic int p = src_class[source*CLASS_W+:CLASS_W];
+      if (src_single[source]) pending_ecc[cell_word(g, p, KIND_ECC_SINGLE)] += 1;
+      if (source < DOUBLE_SOURCES && src_double[source]) begin
+        pending_ecc[cell_word(g, p, KIND_ECC_DOUBLE)] += 1;
+      end
+    end
     for (int g = 0; g < PORTS; g++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
         if (evt_vld[kind][g]) begin
-          automatic int p = evt_class[kind][g*CLASS_W+:CLASS_W];
-          pending[cell_word(g, p, kind)] += 1;
+          // both bank reports share the class of the single one
+          automatic
+          int
+          p = evt_class[(kind==KIND_ECC_DOUBLE)?KIND_ECC_SINGLE : kind][g*CLASS_W+:CLASS_W];
+          if (kind >= KIND_ECC_SINGLE) pending_ecc[cell_word(g, p, kind)] += 1;
+          else pending[cell_word(g, p, kind)] += 1;
           if (kind == KIND_CELLS_OUT) begin
             pending[hist_word(p, latency_bin(cell_out_latency[g*STAMP_W+:STAMP_W]))] += 1;
           end
@@ -121,6 +150,8 @@ module tb_flo_stats #(
     if (rst) begin
       model.delete();
       arriving.delete();
+      summed_ecc.delete();
+      arriving_ecc.delete();
       expect_valid <= 0;
     end else begin
       if (expect_valid) begin
@@ -139,12 +170,19 @@ module tb_flo_stats #(
         automatic longint sum = longint'(read_model(word)) + arriving[word];
         model[word] = (sum > MAX) ? MAX : 32'(sum);
       end
+      foreach (arriving_ecc[word]) begin
+        automatic longint sum = longint'(read_model(word)) + arriving_ecc[word];
+        model[word] = (sum > MAX) ? MAX : 32'(sum);
+        if (arriving_ecc[word] > largest_step) largest_step = arriving_ecc[word];
+      end
       if (stats_wr_en) begin
         model[stats_addr] = 0;
         clears++;
       end
       collect();
       arriving = pending;
+      arriving_ecc = summed_ecc;
+      summed_ecc = pending_ecc;
     end
   end
 
@@ -168,6 +206,16 @@ module tb_flo_stats #(
         evt_class[kind][g*CLASS_W+:CLASS_W] = CLASS_W'($urandom_range(0, CLASSES - 1));
       end
     end
+    evt_class[KIND_ECC_DOUBLE] = evt_class[KIND_ECC_SINGLE];
+
+    // reports crowd onto a few ports, so that many meet on one counter
+    for (int source = 0; source < SOURCES; source++) begin
+      src_single[source] = $urandom_range(0, 99) < percent / 3;
+      if (source < DOUBLE_SOURCES) src_double[source] = $urandom_range(0, 99) < percent / 3;
+      src_port[source*PORT_W+:PORT_W] = PORT_W
+          '(($urandom_range(0, 1) == 0) ? $urandom_range(0, 1) : $urandom_range(0, PORTS - 1));
+      src_class[source*CLASS_W+:CLASS_W] = CLASS_W'($urandom_range(0, CLASSES - 1));
+    end
     for (int g = 0; g < PORTS; g++) begin
       cell_out_latency[g*STAMP_W+:STAMP_W] = ($urandom_range(0, 9) == 0) ? STAMP_W'($urandom) :
           STAMP_W'($urandom_range(0, 130));
@@ -181,6 +229,10 @@ module tb_flo_stats #(
     evt_class = '0;
     hdr_err_vld = '0;
     frame_err_vld = '0;
+    src_single = '0;
+    src_double = '0;
+    src_port = '0;
+    src_class = '0;
     cell_out_latency = '0;
     stats_rd_en = 0;
     stats_wr_en = 0;
@@ -215,6 +267,23 @@ module tb_flo_stats #(
       end
     end
     stats_rd_en = 0;
+  endtask
+
+  task automatic write_word(int word);
+    stats_wr_en = 1;
+    stats_addr  = 12'(word);
+    step();
+    stats_wr_en = 0;
+  endtask
+
+  task automatic expect_word(int word, logic [31:0] value);
+    stats_rd_en = 1;
+    stats_addr  = 12'(word);
+    step();
+    stats_rd_en = 0;
+    if (read_model(word) !== value) begin
+      fail($sformatf("word 0x%03h: model 0x%08h, expected 0x%08h", word, read_model(word), value));
+    end
   endtask
 
   initial begin
@@ -264,7 +333,7 @@ module tb_flo_stats #(
     step();
     // the step checks would flag the placed values
     $assertoff;
-    dut.g_port[0].g_kind[0].lane.count_reg[31:0] = MAX - 2;
+    dut.g_port[0].g_kind[0].g_event.lane.count_reg[31:0] = MAX - 2;
     dut.g_port[0].hdr_count_reg = MAX - 1;
     step();
     $asserton;
@@ -281,11 +350,49 @@ module tb_flo_stats #(
     quiet();
     step();
     step();
-    if (dut.g_port[0].g_kind[0].lane.count_reg[31:0] == MAX) saturated++;
+    if (dut.g_port[0].g_kind[0].g_event.lane.count_reg[31:0] == MAX) saturated++;
     read_all();
     step();
 
-    $display("stats: %0d reads, %0d clears, %0d errors", reads, clears, errors);
+    // every source reports one (port, class) in one cycle, counted in full
+    write_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_SINGLE));
+    write_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_DOUBLE));
+    for (int cycle = 0; cycle < 3; cycle++) begin
+      src_single = '1;
+      src_double = '1;
+      for (int source = 0; source < SOURCES; source++) begin
+        src_port[source*PORT_W+:PORT_W]    = PORT_W'(PORTS - 1);
+        src_class[source*CLASS_W+:CLASS_W] = CLASS_W'(CLASSES - 1);
+      end
+      evt_vld[KIND_ECC_SINGLE][PORTS-1] = 1;
+      evt_vld[KIND_ECC_DOUBLE][PORTS-1] = 1;
+      evt_class[KIND_ECC_SINGLE][(PORTS-1)*CLASS_W+:CLASS_W] = CLASS_W'(CLASSES - 1);
+      step();
+    end
+    quiet();
+    repeat (3) step();
+    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_SINGLE), 3 * (SOURCES + 1));
+    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_DOUBLE), 3 * (DOUBLE_SOURCES + 1));
+
+    // an ecc counter saturates under a many-report step
+    $assertoff;
+    dut.g_port[0].g_kind[KIND_ECC_SINGLE].g_single.lane.count_reg[31:0] = MAX - 3;
+    step();
+    $asserton;
+    model[cell_word(0, 0, KIND_ECC_SINGLE)] = MAX - 3;
+    src_single = '1;
+    src_port = '0;
+    src_class = '0;
+    step();
+    quiet();
+    repeat (3) step();
+    if (dut.g_port[0].g_kind[KIND_ECC_SINGLE].g_single.lane.count_reg[31:0] != MAX) begin
+      fail("ecc counter did not saturate");
+    end
+    expect_word(cell_word(0, 0, KIND_ECC_SINGLE), MAX);
+
+    $display("stats: %0d reads, %0d clears, largest ecc step %0d, %0d errors", reads, clears,
+             largest_step, errors);
     if (saturated == 0) fail("counter did not saturate");
     if (errors != 0) $fatal(1, "FAIL %s", NAME);
     $display("PASS %s", NAME);
