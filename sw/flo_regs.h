@@ -81,10 +81,12 @@
 #define FLO_QUANTUM_MASK            0x00000FFFu
 #define FLO_QUANTUM_RESET           256u
 
-/* fence and flush, one bit per center module or port */
+/* fence and flush, one bit per center module or port; FENCE_AUTO is
+   write 1 to clear and marks the FENCE_REQ bits that hardware set */
 #define FLO_FENCE_REQ               0x0200u
 #define FLO_FENCE_STATUS            0x0204u
 #define FLO_DRAINING                0x0208u
+#define FLO_FENCE_AUTO              0x020Cu
 #define FLO_FLUSH_REQ_LO            0x0210u
 #define FLO_FLUSH_REQ_HI            0x0214u
 #define FLO_FLUSH_EMPTY_LO          0x0218u

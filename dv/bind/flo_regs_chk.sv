@@ -1,23 +1,27 @@
 module flo_regs_chk #(
-    parameter int INT_W = 8
+    parameter int INT_W   = 8,
+    parameter int CENTERS = 8
 ) (
-    input logic             clk,
-    input logic             rst,
-    input logic             s_apb_psel,
-    input logic             s_apb_penable,
-    input logic             s_apb_pwrite,
-    input logic [     15:0] s_apb_paddr,
-    input logic [     31:0] s_apb_pwdata,
-    input logic [      3:0] s_apb_pstrb,
-    input logic [     31:0] s_apb_prdata,
-    input logic             s_apb_pready,
-    input logic             s_apb_pslverr,
-    input logic             irq,
-    input logic [INT_W-1:0] int_raw_reg,
-    input logic [INT_W-1:0] int_enable_reg,
-    input logic             commit_vld,
-    input logic             stats_rd_en,
-    input logic             stats_wr_en
+    input logic               clk,
+    input logic               rst,
+    input logic               s_apb_psel,
+    input logic               s_apb_penable,
+    input logic               s_apb_pwrite,
+    input logic [       15:0] s_apb_paddr,
+    input logic [       31:0] s_apb_pwdata,
+    input logic [        3:0] s_apb_pstrb,
+    input logic [       31:0] s_apb_prdata,
+    input logic               s_apb_pready,
+    input logic               s_apb_pslverr,
+    input logic               irq,
+    input logic [  INT_W-1:0] int_raw_reg,
+    input logic [  INT_W-1:0] int_enable_reg,
+    input logic               commit_vld,
+    input logic               stats_rd_en,
+    input logic               stats_wr_en,
+    input logic [CENTERS-1:0] fence_auto,
+    input logic [CENTERS-1:0] fence_req_reg,
+    input logic [CENTERS-1:0] fence_auto_reg
 );
 
   logic setup;
@@ -101,10 +105,24 @@ module flo_regs_chk #(
   assert property (disable iff (rst) stats_wr_en |-> access && s_apb_pwrite)
   else $error("flo_regs: counter clear outside a write");
 
+  // a hardware fence lands in both registers, whatever software writes
+  hardware_fence_lands :
+  assert property (disable iff (rst) fence_auto != '0 |=> (fence_req_reg & $past(
+      fence_auto
+  )) == $past(
+      fence_auto
+  ) && (fence_auto_reg & $past(
+      fence_auto
+  )) == $past(
+      fence_auto
+  ))
+  else $error("flo_regs: hardware fence lost");
+
 endmodule
 
 bind flo_regs flo_regs_chk #(
-    .INT_W(INT_W)
+    .INT_W  (INT_W),
+    .CENTERS(CENTERS)
 ) regs_chk (
     .clk           (clk),
     .rst           (rst),
@@ -122,5 +140,8 @@ bind flo_regs flo_regs_chk #(
     .int_enable_reg(int_enable_reg),
     .commit_vld    (commit_vld),
     .stats_rd_en   (stats_rd_en),
-    .stats_wr_en   (stats_wr_en)
+    .stats_wr_en   (stats_wr_en),
+    .fence_auto    (fence_auto),
+    .fence_req_reg (fence_req_reg),
+    .fence_auto_reg(fence_auto_reg)
 );

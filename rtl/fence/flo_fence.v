@@ -8,9 +8,12 @@ module flo_fence #(
     input  wire                       rst,
     input  wire [        CENTERS-1:0] fence_req,
     input  wire [MODULES*CENTERS-1:0] cm_idle,
+    input  wire                       auto_fence,
+    input  wire [        CENTERS-1:0] cm_fatal,
     output wire [        CENTERS-1:0] cm_enable,
     output wire [        CENTERS-1:0] fence_status,
-    output wire [        CENTERS-1:0] draining
+    output wire [        CENTERS-1:0] draining,
+    output wire [        CENTERS-1:0] fence_auto
 );
 
   `include "flo_defs.vh"
@@ -22,6 +25,28 @@ module flo_fence #(
   localparam [1:0] STATE_SERVICE = 2'd0;
   localparam [1:0] STATE_DRAIN = 2'd1;
   localparam [1:0] STATE_FENCED = 2'd2;
+
+  reg  [CENTERS-1:0] fatal_reg;
+  wire [CENTERS-1:0] in_service;
+  wire [CENTERS-1:0] blamed;
+  wire [CENTERS-1:0] spared;
+
+  // automatic fence
+  always @(posedge clk) begin
+    if (rst) begin
+      fatal_reg <= {CENTERS{1'b0}};
+    end else begin
+      fatal_reg <= cm_fatal;
+    end
+  end
+
+  assign in_service = ~fence_req;
+  assign blamed = auto_fence ? (fatal_reg & in_service) : {CENTERS{1'b0}};
+
+  // when every module left in service is blamed, the lowest-numbered one stays
+  assign spared = ((in_service & ~blamed) == {CENTERS{1'b0}}) ? (blamed & (~blamed + 1'b1)) :
+      {CENTERS{1'b0}};
+  assign fence_auto = blamed & ~spared;
 
   genvar center;
   generate

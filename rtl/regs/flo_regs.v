@@ -23,6 +23,7 @@ module flo_regs (
     fence_req,
     fence_status,
     draining,
+    fence_auto,
     flush_req,
     flush_empty,
     commit_vld,
@@ -78,6 +79,7 @@ module flo_regs (
   localparam [15:0] ADDR_FENCE_REQ = 16'h0200;
   localparam [15:0] ADDR_FENCE_STATUS = 16'h0204;
   localparam [15:0] ADDR_DRAINING = 16'h0208;
+  localparam [15:0] ADDR_FENCE_AUTO = 16'h020C;
   localparam [15:0] ADDR_FLUSH_REQ_LO = 16'h0210;
   localparam [15:0] ADDR_FLUSH_REQ_HI = 16'h0214;
   localparam [15:0] ADDR_FLUSH_EMPTY_LO = 16'h0218;
@@ -166,6 +168,7 @@ module flo_regs (
   output [CENTERS-1:0] fence_req;
   input [CENTERS-1:0] fence_status;
   input [CENTERS-1:0] draining;
+  input [CENTERS-1:0] fence_auto;
   output [PORTS-1:0] flush_req;
   input [PORTS-1:0] flush_empty;
   output commit_vld;
@@ -197,6 +200,7 @@ module flo_regs (
   reg     [              CENTERS-1:0] fence_req_reg;
   reg     [              CENTERS-1:0] fence_status_reg;
   reg     [              CENTERS-1:0] draining_reg;
+  reg     [              CENTERS-1:0] fence_auto_reg;
   reg     [                PORTS-1:0] flush_req_reg;
   reg     [                PORTS-1:0] flush_empty_reg;
   reg     [                PORTS-1:0] flush_done_reg;
@@ -339,6 +343,7 @@ module flo_regs (
       ADDR_FENCE_REQ: rd_value[CENTERS-1:0] = fence_req_reg;
       ADDR_FENCE_STATUS: rd_value[CENTERS-1:0] = fence_status_reg;
       ADDR_DRAINING: rd_value[CENTERS-1:0] = draining_reg;
+      ADDR_FENCE_AUTO: rd_value[CENTERS-1:0] = fence_auto_reg;
       ADDR_FLUSH_REQ_LO: rd_value = flush_req_wide[31:0];
       ADDR_FLUSH_REQ_HI: rd_value = flush_req_wide[63:32];
       ADDR_FLUSH_EMPTY_LO: rd_value = flush_empty_wide[31:0];
@@ -492,6 +497,7 @@ module flo_regs (
       fence_req_reg <= {CENTERS{1'b0}};
       fence_status_reg <= {CENTERS{1'b0}};
       draining_reg <= {CENTERS{1'b0}};
+      fence_auto_reg <= {CENTERS{1'b0}};
       flush_req_reg <= {PORTS{1'b0}};
       flush_empty_reg <= {PORTS{1'b1}};
       flush_done_reg <= {PORTS{1'b0}};
@@ -532,9 +538,17 @@ module flo_regs (
         om_loc_cap_reg <= (om_loc_cap_reg & ~strobe_mask[CAP_W-1:0])
             | (s_apb_pwdata[CAP_W-1:0] & strobe_mask[CAP_W-1:0]);
       end
+      // a hardware fence wins over a write of 0 in the same cycle
       if (wr && addr == ADDR_FENCE_REQ) begin
         fence_req_reg <= (fence_req_reg & ~strobe_mask[CENTERS-1:0])
-            | (s_apb_pwdata[CENTERS-1:0] & strobe_mask[CENTERS-1:0]);
+            | (s_apb_pwdata[CENTERS-1:0] & strobe_mask[CENTERS-1:0]) | fence_auto;
+      end else begin
+        fence_req_reg <= fence_req_reg | fence_auto;
+      end
+      if (wr && addr == ADDR_FENCE_AUTO) begin
+        fence_auto_reg <= (fence_auto_reg & ~write_ones[CENTERS-1:0]) | fence_auto;
+      end else begin
+        fence_auto_reg <= fence_auto_reg | fence_auto;
       end
       if (wr && addr == ADDR_GROUP_INDEX) begin
         group_index_reg <= (group_index_reg & ~strobe_mask[GROUP_W-1:0])

@@ -39,7 +39,8 @@ module flo_top #(
   localparam LEN_W = HDR_LEN_W;
   localparam OUT_QUEUES = MOD_PORTS * CLASSES;
 
-  // error sources: ingress ports, im banks, cm outputs (data and control), om links and ports
+  // error sources: ingress ports, im banks, cm outputs (data and control), om links and ports,
+  // fatal causes
   localparam SRC_INGRESS = 0;
   localparam SRC_IM = SRC_INGRESS + PORTS;
   localparam SRC_CM_DATA = SRC_IM + PORTS;
@@ -80,10 +81,10 @@ module flo_top #(
   wire [                           GROUP_W-1:0] commit_index;
   wire [                             PORTS-1:0] commit_map;
   wire                                          commit_invalidate;
-  // fencing on an uncorrectable error is not built, so the enable goes nowhere
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                          auto_fence;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [                           CENTERS-1:0] fence_auto;
+  wire [                           CENTERS-1:0] cm_fatal;
+  wire [                   MODULES*CENTERS-1:0] om_fatal_link;
   wire                                          stats_rd_en;
   wire                                          stats_wr_en;
   wire [                                  11:0] stats_addr;
@@ -505,6 +506,7 @@ module flo_top #(
           .ecc_sbe_vld       (ecc_sbe_vld),
           .ecc_dbe_vld       (ecc_dbe_vld),
           .fatal_ctl_double  (om_fatal_ctl[om]),
+          .fatal_ctl_link    (om_fatal_link[om*CENTERS+:CENTERS]),
           .fatal_count_range (om_fatal_range[om]),
           .fatal_tag_overflow(om_fatal_tag[om])
       );
@@ -645,10 +647,28 @@ module flo_top #(
       .rst         (rst),
       .fence_req   (fence_req),
       .cm_idle     (cm_idle),
+      .auto_fence  (auto_fence),
+      .cm_fatal    (cm_fatal),
       .cm_enable   (cm_enable),
       .fence_status(fence_status),
-      .draining    (draining)
+      .draining    (draining),
+      .fence_auto  (fence_auto)
   );
+
+  // fatal errors that a center module is blamed for
+  genvar blamed;
+  generate
+    for (blamed = 0; blamed < CENTERS; blamed = blamed + 1) begin : g_blame
+      wire [MODULES-1:0] om_links;
+
+      genvar om_index;
+      for (om_index = 0; om_index < MODULES; om_index = om_index + 1) begin : g_om
+        assign om_links[om_index] = om_fatal_link[om_index*CENTERS+blamed];
+      end
+
+      assign cm_fatal[blamed] = cm_fatal_ctl[blamed] || cm_fatal_range[blamed] || (|om_links);
+    end
+  endgenerate
 
   // fatal causes, also logged after every other error
   assign fatal[0] = |{im_fatal_ctl, cm_fatal_ctl, om_fatal_ctl};
@@ -708,6 +728,7 @@ module flo_top #(
       .fence_req        (fence_req),
       .fence_status     (fence_status),
       .draining         (draining),
+      .fence_auto       (fence_auto),
       .flush_req        (flush_req),
       .flush_empty      (flush_empty),
       .commit_vld       (commit_vld),

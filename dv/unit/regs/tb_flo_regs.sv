@@ -36,6 +36,7 @@ module tb_flo_regs #(
   localparam logic [15:0] FENCE_REQ = 16'h0200;
   localparam logic [15:0] FENCE_STATUS = 16'h0204;
   localparam logic [15:0] DRAINING = 16'h0208;
+  localparam logic [15:0] FENCE_AUTO = 16'h020C;
   localparam logic [15:0] FLUSH_REQ_LO = 16'h0210;
   localparam logic [15:0] FLUSH_REQ_HI = 16'h0214;
   localparam logic [15:0] FLUSH_EMPTY_LO = 16'h0218;
@@ -70,6 +71,7 @@ module tb_flo_regs #(
   wire [CENTERS-1:0] fence_req;
   logic [CENTERS-1:0] fence_status = '0;
   logic [CENTERS-1:0] draining = '0;
+  logic [CENTERS-1:0] fence_auto = '0;
   wire [PORTS-1:0] flush_req;
   logic [PORTS-1:0] flush_empty = '1;
   wire commit_vld;
@@ -118,6 +120,7 @@ module tb_flo_regs #(
       .fence_req        (fence_req),
       .fence_status     (fence_status),
       .draining         (draining),
+      .fence_auto       (fence_auto),
       .flush_req        (flush_req),
       .flush_empty      (flush_empty),
       .commit_vld       (commit_vld),
@@ -165,6 +168,7 @@ module tb_flo_regs #(
   logic [CENTERS-1:0] m_fence_req;
   logic [CENTERS-1:0] m_fence_status;
   logic [CENTERS-1:0] m_draining;
+  logic [CENTERS-1:0] m_fence_auto;
   logic [       63:0] m_flush_req;
   logic [       63:0] m_flush_empty;
   logic [       63:0] m_flush_done;
@@ -181,6 +185,7 @@ module tb_flo_regs #(
   int                 w1c_races = 0;
   int                 log_races = 0;
   int                 commits_seen = 0;
+  int                 auto_races = 0;
 
   function automatic logic [63:0] port_mask();
     logic [63:0] mask = '0;
@@ -215,6 +220,7 @@ module tb_flo_regs #(
     m_fence_req = 0;
     m_fence_status = 0;
     m_draining = 0;
+    m_fence_auto = 0;
     m_flush_req = 0;
     m_flush_empty = '1;
     m_flush_done = 0;
@@ -264,6 +270,7 @@ module tb_flo_regs #(
       FENCE_REQ: value = 32'(m_fence_req);
       FENCE_STATUS: value = 32'(m_fence_status);
       DRAINING: value = 32'(m_draining);
+      FENCE_AUTO: value = 32'(m_fence_auto);
       FLUSH_REQ_LO: value = m_flush_req[31:0];
       FLUSH_REQ_HI: value = m_flush_req[63:32];
       FLUSH_EMPTY_LO: value = m_flush_empty[31:0];
@@ -350,6 +357,7 @@ module tb_flo_regs #(
         CM_LOC_CAP: m_cm_loc = 9'(merge(32'(m_cm_loc), s_apb_pwdata, s_apb_pstrb));
         OM_LOC_CAP: m_om_loc = 9'(merge(32'(m_om_loc), s_apb_pwdata, s_apb_pstrb));
         FENCE_REQ: m_fence_req = CENTERS'(merge(32'(m_fence_req), s_apb_pwdata, s_apb_pstrb));
+        FENCE_AUTO: m_fence_auto = m_fence_auto & ~CENTERS'(ones);
         FLUSH_REQ_LO:
         m_flush_req[31:0] = merge(m_flush_req[31:0], s_apb_pwdata, s_apb_pstrb) & ports[31:0];
         FLUSH_REQ_HI:
@@ -380,7 +388,9 @@ module tb_flo_regs #(
     end
 
     m_int_raw = m_int_raw | int_set;
-    m_fatal   = m_fatal | fatal_set;
+    m_fatal = m_fatal | fatal_set;
+    m_fence_req = m_fence_req | fence_auto;
+    m_fence_auto = m_fence_auto | fence_auto;
     if (log_found && !m_err_log[31]) m_err_log = log_record;
     m_fence_status = fence_status;
     m_draining = draining;
@@ -531,6 +541,7 @@ module tb_flo_regs #(
         FENCE_REQ,
         FENCE_STATUS,
         DRAINING,
+        FENCE_AUTO,
         FLUSH_REQ_LO,
         FLUSH_REQ_HI,
         FLUSH_EMPTY_LO,
@@ -563,6 +574,7 @@ module tb_flo_regs #(
     if ($urandom_range(0, 199) == 0) fatal = FATAL_W'(1 << $urandom_range(0, FATAL_W - 1));
     if ($urandom_range(0, 19) == 0) fence_status = CENTERS'($urandom);
     if ($urandom_range(0, 19) == 0) draining = CENTERS'($urandom);
+    fence_auto = ($urandom_range(0, 49) == 0) ? CENTERS'(1 << $urandom_range(0, CENTERS - 1)) : '0;
     if ($urandom_range(0, 9) == 0) flush_empty = PORTS'({$urandom, $urandom});
   endtask
 
@@ -713,6 +725,47 @@ module tb_flo_regs #(
     write(FATAL_STATUS, 32'h2);
     expect_read(FATAL_STATUS, 32'h0, "fatal cleared");
 
+    // hardware fence against a write of 0, and against a clear of FENCE_AUTO
+    write(FENCE_REQ, 32'h0);
+    write(FENCE_AUTO, 32'hFFFFFFFF);
+    fence_auto = CENTERS'(1);
+    cycle();
+    fence_auto = '0;
+    expect_read(FENCE_REQ, 32'h1, "hardware fence sets FENCE_REQ");
+    expect_read(FENCE_AUTO, 32'h1, "hardware fence sets FENCE_AUTO");
+    s_apb_psel   = 1;
+    s_apb_pwrite = 1;
+    s_apb_paddr  = FENCE_REQ;
+    s_apb_pwdata = 0;
+    s_apb_pstrb  = 4'hF;
+    cycle();
+    s_apb_penable = 1;
+    fence_auto = CENTERS'(1 << (CENTERS - 1));
+    cycle();
+    fence_auto = '0;
+    s_apb_psel = 0;
+    s_apb_penable = 0;
+    auto_races++;
+    expect_read(FENCE_REQ, 32'(1 << (CENTERS - 1)), "hardware fence wins over the write of 0");
+    s_apb_psel   = 1;
+    s_apb_pwrite = 1;
+    s_apb_paddr  = FENCE_AUTO;
+    s_apb_pwdata = 32'hFFFFFFFF;
+    s_apb_pstrb  = 4'hF;
+    cycle();
+    s_apb_penable = 1;
+    fence_auto = CENTERS'(2);
+    cycle();
+    fence_auto = '0;
+    s_apb_psel = 0;
+    s_apb_penable = 0;
+    auto_races++;
+    expect_read(FENCE_AUTO, 32'h2, "hardware fence in the clearing cycle");
+    expect_read(FENCE_REQ, 32'(1 << (CENTERS - 1)) | 32'h2, "FENCE_REQ after the clear");
+    write(FENCE_REQ, 32'h0);
+    write(FENCE_AUTO, 32'h2);
+    expect_read(FENCE_AUTO, 32'h0, "FENCE_AUTO cleared");
+
     // fence and flush completion
     fence_status[CENTERS-1] = 1;
     cycle();
@@ -773,10 +826,13 @@ module tb_flo_regs #(
       s_apb_penable = 0;
     end
     err_vld = 0;
-    fatal   = 0;
+    fatal = 0;
+    fence_auto = '0;
     repeat (3) cycle();
 
-    if (slverr_seen == 0 || w1c_races == 0 || log_races == 0) fail("a directed case did not run");
+    if (slverr_seen == 0 || w1c_races == 0 || log_races == 0 || auto_races == 0) begin
+      fail("a directed case did not run");
+    end
     $display("regs: %0d cycles checked, %0d errors, %0d commits, %0d error responses", checks,
              errors, commits_seen, slverr_seen);
     if (errors != 0) $fatal(1, "FAIL %s", NAME);
