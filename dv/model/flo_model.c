@@ -130,6 +130,7 @@ typedef struct {
     uint16_t group;
     int32_t parent;
     int32_t first_copy;
+    uint8_t poisoned;
 } cell_t;
 
 typedef struct {
@@ -723,6 +724,7 @@ static void copy_done(int32_t copy)
 
 static void uncount(const cell_t *e)
 {
+    if (e->poisoned) return;
     if (!e->legal)
         m.illegal--;
     else if (e->flushable)
@@ -754,6 +756,13 @@ static void room_dropped(int32_t id)
     }
     m.room_drops++;
     m.drop_room[e->src * m.classes + e->cls]++;
+}
+
+/* a poisoned entry passed by a later delivery or left at the end: the egress dropped it */
+static void poison_settle(int32_t id)
+{
+    m.cells[id].state = STATE_DROPPED;
+    copy_done(id);
 }
 
 static void discard(int32_t id)
@@ -1019,11 +1028,17 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
         }
     }
 
+    if (m.cells[entry].poisoned == 1)
+        fail("port %d: cell %d (src %d dst %d class %d seq %u) delivered after an uncorrectable error", port, id,
+             c->src, port, c->cls, c->seq);
+
     /* order within (source, destination, class), multicast copies apart from unicast */
     while (flow->head != NONE && flow->head != entry) {
         int32_t early = list_pop(flow, 1);
         cell_t *e = &m.cells[early];
-        if (e->flushable) {
+        if (e->poisoned) {
+            poison_settle(early);
+        } else if (e->flushable) {
             flush_one(early);
         } else if (e->legal) {
             fail("flow src %d dst %d class %d%s: seq %u delivered while seq %u (accepted cycle %d) is missing", c->src,
@@ -1487,6 +1502,10 @@ void flo_model_finish(void)
         list_t *flow = multicast ? &m.mcflow[i - m.ports * m.ports * m.classes] : &m.flow[i];
         for (int32_t id = flow->head; id != NONE; id = m.cells[id].flow_next) {
             cell_t *c = &m.cells[id];
+            if (c->poisoned) {
+                poison_settle(id);
+                continue;
+            }
             if (c->flushable) {
                 flush_one(id);
                 continue;
@@ -1520,7 +1539,7 @@ void flo_model_flush(int port, int on)
                 list_t *flow = k ? &m.mcflow[flow_index(s, port, p)] : &m.flow[flow_index(s, port, p)];
                 for (int32_t id = flow->head; id != NONE; id = m.cells[id].flow_next) {
                     cell_t *c = &m.cells[id];
-                    if (!c->legal || c->flushable) continue;
+                    if (!c->legal || c->flushable || c->poisoned) continue;
                     c->flushable = 1;
                     m.pending--;
                     m.flushable++;
@@ -1540,7 +1559,9 @@ void flo_model_flush_seal(int port)
                 while (flow->head != NONE) {
                     int32_t id = list_pop(flow, 1);
                     cell_t *c = &m.cells[id];
-                    if (c->flushable)
+                    if (c->poisoned)
+                        poison_settle(id);
+                    else if (c->flushable)
                         flush_one(id);
                     else if (!c->legal)
                         room_dropped(id);
@@ -1578,6 +1599,30 @@ void flo_model_add_multicast(int src, int group, int cls, double load, int start
 }
 
 void flo_model_inject_multicast(int src, int group, int cls) { enqueue_multicast(src, group, cls); }
+
+/*
+ * An uncorrectable error was put into cell id (the parent of a multicast cell) for the copies to the ports in
+ * ports. Those entries must never leave (may_leave 0), or may leave or not (may_leave 1). Returns the ports of
+ * the entries marked.
+ */
+long long flo_model_poison(int id, long long ports, int may_leave)
+{
+    long long marked = 0;
+    if (id < 0 || id >= m.ncells) return 0;
+    cell_t *c = &m.cells[id];
+    int first = c->multicast ? c->first_copy : id;
+    int count = c->multicast ? c->copies : 1;
+    if (first == NONE) return 0;
+    for (int k = 0; k < count; k++) {
+        cell_t *e = &m.cells[first + k];
+        if (!((unsigned long long)ports >> e->dst & 1)) continue;
+        if (e->state != STATE_ACCEPTED || !e->legal || e->flushable || e->poisoned) continue;
+        uncount(e);
+        e->poisoned = (uint8_t)(may_leave ? 2 : 1);
+        marked |= 1ll << e->dst;
+    }
+    return marked;
+}
 
 void flo_model_report(void)
 {
