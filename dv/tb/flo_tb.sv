@@ -1527,6 +1527,8 @@ module flo_tb #(
     $display("RESULT regs checked");
   endtask
 
+  `include "flo_tb_ecc.svh"
+
   initial begin
     int lag;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
@@ -1550,6 +1552,12 @@ module flo_tb #(
     apply_reset(4);
 
     case (test_name)
+      "ecc_single": test_ecc_single();
+      "ecc_double": test_ecc_double();
+      "ecc_multicast": test_ecc_multicast();
+      "ecc_control": test_ecc_control();
+      "ecc_same_cycle": test_ecc_same_cycle();
+      "ecc_auto_fence": test_ecc_auto_fence();
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();
       "uniform": test_uniform();
