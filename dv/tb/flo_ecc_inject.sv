@@ -30,7 +30,7 @@ module flo_ecc_tap #(
 
   function automatic int find(string text, string key);
     for (int i = 0; i + key.len() <= text.len(); i++)
-      if (text.substr(i, i + key.len() - 1) == key) return i;
+    if (text.substr(i, i + key.len() - 1) == key) return i;
     return -1;
   endfunction
 
@@ -39,14 +39,14 @@ module flo_ecc_tap #(
     int start = find(text, key);
     if (start < 0) return -1;
     for (int k = start + key.len(); k < text.len() && text[k] >= "0" && text[k] <= "9"; k++)
-      value = value * 10 + (text[k] - "0");
+    value = value * 10 + (text[k] - "0");
     return value;
   endfunction
 
   initial begin
     string me;
     me = $sformatf("%m");
-    bank  = me.substr(0, me.len() - 9);
+    bank = me.substr(0, me.len() - 9);
     stage = -1;
     if (find(me, ".u_im_buf.") >= 0) begin
       stage = 0;
@@ -56,7 +56,11 @@ module flo_ecc_tap #(
       index = '{number_after(me, "g_cm["), number_after(me, "g_out["), number_after(me, "g_bank[")};
     end else if (find(me, ".u_om.") >= 0) begin
       stage = 2;
-      index = '{number_after(me, "g_om["), number_after(me, "g_bank_link["), number_after(me, "g_bank[")};
+      index = '{
+          number_after(me, "g_om["),
+          number_after(me, "g_bank_link["),
+          number_after(me, "g_bank[")
+      };
     end
   end
 
@@ -68,10 +72,16 @@ module flo_ecc_tap #(
       word1 = wdata[CODE+:64];
       word2 = wdata[2*CODE+:64];
       if (word1[63:52] == MAGIC && flo_tb.ecc_arm_match(
-              stage, int'(word1[31:0]), int'(word2[23:16]), int'(word2[15:8]), int'(word2[7:0]), wdata[10]
+              stage,
+              int'(word1[31:0]),
+              int'(word2[23:16]),
+              int'(word2[15:8]),
+              int'(word2[7:0]),
+              wdata[10]
           )) begin
         flo_tb.ecc_arm_remain[stage]--;
-        flo_tb.ecc_tap_hit(stage, index[0], index[1], index[2], int'(word1[31:0]), int'(word2[15:8]));
+        flo_tb.ecc_tap_hit(stage, index[0], index[1], index[2], int'(word1[31:0]),
+                           int'(word2[15:8]));
         watched.push_back(int'(addr));
         fork
           flip(int'(addr));
@@ -81,7 +91,7 @@ module flo_ecc_tap #(
     if (en && !we) begin
       foreach (watched[i]) begin
         if (watched[i] == int'(addr)) begin
-          flo_tb.ecc_tap_read(stage, index[0]);
+          flo_tb.ecc_tap_read(stage);
           watched.delete(i);
           break;
         end
@@ -100,10 +110,7 @@ module flo_ecc_tap #(
       int row = address >> TILE_ADDR_W;
       int column = bits[i] / TILE_W;
       flo_tb.ecc_flip_request($sformatf(
-                              "%s.macros.rows[%0d].cols[%0d].ram.macro.ecc_flip",
-                              bank,
-                              row,
-                              column
+                              "%s.macros.rows[%0d].cols[%0d].ram.macro.ecc_flip", bank, row, column
                               ), address % (1 << TILE_ADDR_W), bits[i] % TILE_W);
     end
     ->flo_tb.ecc_flip_event;

@@ -93,14 +93,14 @@
     ecc_hits++;
     ecc_hit_id = id;
     ecc_hit_ports = ports;
-    $display("ecc: %s error put into cell %0d (src %0d class %0d) in %s bank %0d.%0d.%0d at cycle %0d, copies 0x%0h, %s, %0d copies to drop",
-             ecc_arm_double[stage] ? "double" : "single", id, ecc_arm_src[stage], ecc_arm_cls[stage],
-             stage_names[stage],
-             module_index, first, second, cycle, ports, counted ? "counted" : "not counted",
-             $countones(marked));
+    $display(
+        "ecc: %s error put into cell %0d (src %0d class %0d) in %s bank %0d.%0d.%0d at cycle %0d, copies 0x%0h, %s, %0d copies to drop",
+        ecc_arm_double[stage] ? "double" : "single", id, ecc_arm_src[stage], ecc_arm_cls[stage],
+        stage_names[stage], module_index, first, second, cycle, ports,
+        counted ? "counted" : "not counted", $countones(marked));
   endfunction
 
-  function automatic void ecc_tap_read(int stage, int module_index);
+  function automatic void ecc_tap_read(int stage);
     ecc_read_cycles.push_back(cycle);
     ecc_read_stages.push_back(stage);
   endfunction
@@ -121,7 +121,8 @@
   function automatic void add_bits(ref int bits[$], input int word, input int count);
     int first = rng.below(CODE_BITS);
     bits.push_back(word * CODE_BITS + first);
-    if (count == 2) bits.push_back(word * CODE_BITS + (first + 1 + rng.below(CODE_BITS - 1)) % CODE_BITS);
+    if (count == 2)
+      bits.push_back(word * CODE_BITS + (first + 1 + rng.below(CODE_BITS - 1)) % CODE_BITS);
   endfunction
 
   task automatic ecc_arm(int stage, int src, int dst, int cls, bit mc, int bits[$], bit is_double,
@@ -211,8 +212,9 @@
             port,
             cls
             ));
-    check(raw[INT_ECC_SINGLE] === (code == CODE_ECC_SINGLE) && raw[INT_ECC_DOUBLE] === (code == CODE_ECC_DOUBLE),
-          $sformatf("%s: INT_RAW 0x%02h after errors of code %0d only", what, raw[7:0], code));
+    check(
+        raw[INT_ECC_SINGLE] === (code == CODE_ECC_SINGLE) && raw[INT_ECC_DOUBLE] === (code == CODE_ECC_DOUBLE),
+        $sformatf("%s: INT_RAW 0x%02h after errors of code %0d only", what, raw[7:0], code));
   endtask
 
   // after a drain: every availability bit is 1 and every center module fences at once, so no
@@ -223,9 +225,15 @@
     check(&avail_uc && &avail_mc && &avail_pool, $sformatf(
           "%s: availability bits not all ones at idle (uc %0d, mc %0d, pool %0d zeros)",
           what,
-          $countones(~avail_uc),
-          $countones(~avail_mc),
-          $countones(~avail_pool)
+          $countones(
+              ~avail_uc
+          ),
+          $countones(
+              ~avail_mc
+          ),
+          $countones(
+              ~avail_pool
+          )
           ));
     for (int k = 0; k < CENTERS; k++) begin
       int start;
@@ -251,13 +259,15 @@
     int classes[$];
     foreach (all_sources[i]) begin
       bit taken = 1'b0;
-      foreach (sources[j]) taken |= sources[j] == all_sources[i] || destinations[j] == all_destinations[i];
+      foreach (sources[j])
+      taken |= sources[j] == all_sources[i] || destinations[j] == all_destinations[i];
       if (taken) continue;
       sources.push_back(all_sources[i]);
       destinations.push_back(all_destinations[i]);
       classes.push_back(all_classes[i]);
     end
-    foreach (sources[i]) flo_model_add_flow(sources[i], destinations[i], classes[i], 1.0, cycle, -1);
+    foreach (sources[i])
+      flo_model_add_flow(sources[i], destinations[i], classes[i], 1.0, cycle, -1);
     set_window(cycle + warm, cycle + warm + cycles);
     wait_cycles(warm + cycles);
     foreach (sources[i]) begin
@@ -295,8 +305,8 @@
       order_dst.insert(rng.below(order_dst.size() + 1), g);
     end
     for (int i = 0; i < count; i++) begin
-      sources.push_back(order_src[i % PORTS]);
-      destinations.push_back(order_dst[i % PORTS]);
+      sources.push_back(order_src[i%PORTS]);
+      destinations.push_back(order_dst[i%PORTS]);
     end
   endfunction
 
@@ -317,8 +327,8 @@
       for (int beat = 0; beat < 3; beat++) begin
         int bits[$];
         int cls = rng.below(CLASSES);
-        int src = sources[cases % sources.size()];
-        int dst = destinations[cases % destinations.size()];
+        int src = sources[cases%sources.size()];
+        int dst = destinations[cases%destinations.size()];
         if (beat < 2) add_bits(bits, beat * BEAT_WORDS + 1 + rng.below(BEAT_WORDS - 1), 1);
         else begin
           add_bits(bits, rng.below(BEAT_WORDS), 1);
@@ -329,8 +339,10 @@
           first_cls = cls;
         end
         ecc_unicast(stage, src, dst, cls, bits, 1'b0, $sformatf(
-                    "single error in the %s bank, %s", stage_names[stage], beat == 2 ? "two words" :
-                        beat == 0 ? "first beat" : "second beat"));
+                    "single error in the %s bank, %s",
+                    stage_names[stage],
+                    beat == 2 ? "two words" : beat == 0 ? "first beat" : "second beat"
+                    ));
         wait_cycles(40);
         cases++;
       end
@@ -366,8 +378,10 @@
         end
         classes.push_back(cls);
         ecc_unicast(stage, sources[cases], destinations[cases], cls, bits, 1'b1, $sformatf(
-                    "double error in the %s bank, %s beat", stage_names[stage], beat == 0 ?
-                        "first" : "second"));
+                    "double error in the %s bank, %s beat",
+                    stage_names[stage],
+                    beat == 0 ? "first" : "second"
+                    ));
         wait_cycles(40);
         cases++;
       end
@@ -423,9 +437,10 @@
       add_bits(bits, BEAT_WORDS * rng.below(2) + rng.below(BEAT_WORDS), 2);
       ecc_arm(stage, src, -1, cls, 1'b1, bits, 1'b1);
       flo_model_inject_multicast(src, group, cls);
-      ecc_wait_hits(stage, $sformatf("double error in a multicast cell in the %s bank", stage_names[stage]));
-      $display("RESULT ecc_multicast stage=%s members=0x%0h poisoned=0x%0h", stage_names[stage], map,
-               ecc_hit_ports & map);
+      ecc_wait_hits(stage, $sformatf(
+                    "double error in a multicast cell in the %s bank", stage_names[stage]));
+      $display("RESULT ecc_multicast stage=%s members=0x%0h poisoned=0x%0h", stage_names[stage],
+               map, ecc_hit_ports & map);
       wait_cycles(60);
     end
     for (int i = 0; i < 4; i++) begin
@@ -465,9 +480,10 @@
     ctl_hit_id = int'(words[CODE_BITS+:32]);
     ctl_hit_center = center;
     ctl_arm_stage = -1;
-    $display("ecc: control word mask 0x%0h forced on cell %0d (src %0d dst %0d class %0d) into the %s, center module %0d, cycle %0d",
-             ctl_arm_mask, ctl_hit_id, ctl_arm_src, ctl_arm_dst, ctl_arm_cls, stage_names[stage],
-             center, cycle);
+    $display(
+        "ecc: control word mask 0x%0h forced on cell %0d (src %0d dst %0d class %0d) into the %s, center module %0d, cycle %0d",
+        ctl_arm_mask, ctl_hit_id, ctl_arm_src, ctl_arm_dst, ctl_arm_cls, stage_names[stage],
+        center, cycle);
   endfunction
 
   // links from the input modules into the center modules, and on to the output modules
@@ -476,7 +492,9 @@
       for (int k = 0; k < MODULES * CENTERS; k++) begin
         if (dut.im_link_vld[k] && dut.im_link_sop[k] &&
             (ctl_arm_center < 0 || k % CENTERS == ctl_arm_center) &&
-            ctl_match(dut.im_link_data[k*LINK_BITS+:3*CODE_BITS])) begin
+            ctl_match(
+                dut.im_link_data[k*LINK_BITS+:3*CODE_BITS]
+            )) begin
           ctl_im_link_value = dut.im_link_ctl;
           ctl_im_link_value[k*CTL_CODE_BITS+:CTL_CODE_BITS] ^= ctl_arm_mask;
           force dut.im_link_ctl = ctl_im_link_value;
@@ -490,7 +508,9 @@
       for (int k = 0; k < CENTERS * MODULES; k++) begin
         if (dut.cm_out_vld[k] && dut.cm_out_sop[k] &&
             (ctl_arm_center < 0 || k / MODULES == ctl_arm_center) &&
-            ctl_match(dut.cm_out_data[k*LINK_BITS+:3*CODE_BITS])) begin
+            ctl_match(
+                dut.cm_out_data[k*LINK_BITS+:3*CODE_BITS]
+            )) begin
           ctl_cm_out_value = dut.cm_out_ctl;
           ctl_cm_out_value[k*CTL_CODE_BITS+:CTL_CODE_BITS] ^= ctl_arm_mask;
           force dut.cm_out_ctl = ctl_cm_out_value;
@@ -510,8 +530,9 @@
       if (ctl_arm_stage == STAGE_IM && ctl_arm_src / MOD_PORTS == b) begin
         int a;
         a = ctl_arm_src % MOD_PORTS;
-        if (dut.g_im[b].cell_vld[a] && ctl_match(dut.g_im[b].cell_data[a*CELL_CODE_BITS+:3*CODE_BITS]))
-        begin
+        if (dut.g_im[b].cell_vld[a] && ctl_match(
+                dut.g_im[b].cell_data[a*CELL_CODE_BITS+:3*CODE_BITS]
+            )) begin
           value = dut.g_im[b].cell_ctl;
           value[a*CTL_CODE_BITS+:CTL_CODE_BITS] ^= ctl_arm_mask;
           force dut.g_im[b].cell_ctl = value;
@@ -554,8 +575,13 @@
       while (ctl_hits == hits_before && cycle - start < ECC_HIT_TIMEOUT) @(posedge clk);
     end
     check(ctl_hits > hits_before, $sformatf(
-          "%s: no cell from %0d to %0d class %0d passed in %0d cycles", what, src, dst, cls,
-          ECC_HIT_TIMEOUT));
+          "%s: no cell from %0d to %0d class %0d passed in %0d cycles",
+          what,
+          src,
+          dst,
+          cls,
+          ECC_HIT_TIMEOUT
+          ));
     ctl_arm_stage = -1;
   endtask
 
@@ -584,11 +610,11 @@
   // pairs of flipped words read in one cycle, in one stage or in two
   function automatic void count_together(ref int together, ref int across);
     foreach (ecc_read_cycles[i])
-      for (int j = i + 1; j < ecc_read_cycles.size(); j++)
-        if (ecc_read_cycles[i] == ecc_read_cycles[j]) begin
-          together++;
-          if (ecc_read_stages[i] != ecc_read_stages[j]) across++;
-        end
+    for (int j = i + 1; j < ecc_read_cycles.size(); j++)
+    if (ecc_read_cycles[i] == ecc_read_cycles[j]) begin
+      together++;
+      if (ecc_read_stages[i] != ecc_read_stages[j]) across++;
+    end
     ecc_read_cycles.delete();
     ecc_read_stages.delete();
   endfunction
@@ -637,15 +663,17 @@
     end
     flo_model_add_flow(src, dst, cls, 1.0, cycle, cycle + 2 * stream);
     for (int stage = 0; stage < 3; stage++)
-      ecc_wait_hits(stage, $sformatf("single errors in a flow at the %s", stage_names[stage]), 4 * stream + 200);
+      ecc_wait_hits(stage, $sformatf("single errors in a flow at the %s", stage_names[stage]),
+                    4 * stream + 200);
     while (owed() != 0) @(posedge clk);
     wait_cycles(20);
     count_together(together, across);
 
     drain_within(5000);
     ecc_check_counters("same-cycle reports", expected, seen);
-    $display("RESULT ecc_same_cycle reads_in_one_cycle=%0d across_stages=%0d ecc_single=%0d/%0d (seen/expected)",
-             together, across, seen[0], expected[0]);
+    $display(
+        "RESULT ecc_same_cycle reads_in_one_cycle=%0d across_stages=%0d ecc_single=%0d/%0d (seen/expected)",
+        together, across, seen[0], expected[0]);
     check(together > 0 && across > 0, $sformatf(
           "flipped words read in one cycle: %0d, in two stages: %0d, so the case was not made",
           together,
@@ -654,10 +682,11 @@
   endtask
 
   // the registers of one control double error, attributed to center module k
-  task automatic expect_fatal(int center, bit auto_fence, logic [31:0] fence_before, input string what);
+  task automatic expect_fatal(int center, bit auto_fence, logic [31:0] fence_before,
+                              input string what);
     logic [31:0] request;
     expect_reg(REG_FATAL_STATUS, 32'h7, 32'h1, what);
-    expect_reg(REG_ERR_LOG, 32'hFFFF_FFFF, 32'h8006_0000, what);
+    expect_reg(REG_ERR_LOG, 32'hFFFF_FFFF, 32'h8000_0000 | (32'(CODE_CTL_DOUBLE) << 16), what);
     expect_int(INT_FATAL, what);
     apb_read(REG_FENCE_REQ, request);
     check(request == (fence_before | (32'(auto_fence) << center)), $sformatf(
@@ -705,7 +734,8 @@
     expect_int(INT_FENCE_DONE, what);
     apb_write(REG_FENCE_AUTO, 32'h1 << center);
     expect_reg(REG_FENCE_AUTO, 32'hFFFF_FFFF, 32'h0, {what, ", after FENCE_AUTO was cleared"});
-    expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, 32'h1 << center, {what, ", after FENCE_AUTO was cleared"});
+    expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, 32'h1 << center, {
+               what, ", after FENCE_AUTO was cleared"});
     $display("RESULT ecc_auto_fence center=%0d link=CM-OM auto_fence=1 fenced_after=%0d", center,
              waited);
     apb_write(REG_FENCE_REQ, 32'h0);
@@ -737,8 +767,9 @@
     wait_cycles(500);
     expect_fence(center, 1'b0, 1'b1, {what, ", 500 cycles later"});
     apb_read(REG_DRAINING, draining);
-    $display("RESULT ecc_auto_fence center=%0d link=IM-CM auto_fence=1 draining_500_cycles_later=0x%0h",
-             center, draining);
+    $display(
+        "RESULT ecc_auto_fence center=%0d link=IM-CM auto_fence=1 draining_500_cycles_later=0x%0h",
+        center, draining);
     apb_write(REG_FENCE_REQ, 32'h0);
     fatal_reset(what);
 
