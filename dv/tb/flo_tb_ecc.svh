@@ -407,7 +407,8 @@
     drain_within(5000);
   endtask
 
-  // a multicast cell poisoned hits_before replication, in one CM copy and in one OM copy
+  // multicast cells with a single error, then poisoned before replication, in one CM copy and in
+  // one OM copy
   task automatic test_ecc_multicast();
     int group = 1 + rng.below(GROUPS - 1);
     int src = rng.below(PORTS);
@@ -431,6 +432,20 @@
     group_set(group, map);
     flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
+
+    // single errors first: every copy arrives intact, one count per copy and stage
+    clear_errors();
+    for (int stage = 0; stage < 3; stage++) begin
+      int bits[$];
+      add_bits(bits, BEAT_WORDS * rng.below(2) + rng.below(BEAT_WORDS), 1);
+      ecc_arm(stage, src, -1, cls, 1'b1, bits, 1'b0);
+      flo_model_inject_multicast(src, group, cls);
+      ecc_wait_hits(stage, $sformatf(
+                    "single error in a multicast cell in the %s bank", stage_names[stage]));
+      wait_cycles(60);
+    end
+    ecc_expect_log(CODE_ECC_SINGLE, src, cls, "multicast single errors");
+
     clear_errors();
     for (int stage = 0; stage < 3; stage++) begin
       int bits[$];
