@@ -9,7 +9,8 @@ module flo_ecc_tap #(
     input wire [WIDTH-1:0] wdata
 );
 
-  // geometry of the wrapper's macro tiles
+  // The macro choice repeats the one in flo_ram_sp and must change with it. A mismatch names a
+  // tile that does not exist, and the tests then fail on flips that reached no macro model.
   localparam int FLOP_MAX_BITS = 4096;
   localparam int AREA_64X256 = ((WIDTH + 255) / 256) * ((DEPTH + 63) / 64) * 1517;
   localparam int AREA_256X256 = ((WIDTH + 255) / 256) * ((DEPTH + 255) / 256) * 2752;
