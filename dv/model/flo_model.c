@@ -1028,7 +1028,7 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
         }
     }
 
-    if (m.cells[entry].poisoned == 1)
+    if (m.cells[entry].poisoned)
         fail("port %d: cell %d (src %d dst %d class %d seq %u) delivered after an uncorrectable error", port, id,
              c->src, port, c->cls, c->seq);
 
@@ -1602,10 +1602,9 @@ void flo_model_inject_multicast(int src, int group, int cls) { enqueue_multicast
 
 /*
  * An uncorrectable error was put into cell id (the parent of a multicast cell) for the copies to the ports in
- * ports. Those entries must never leave (may_leave 0), or may leave or not (may_leave 1). Returns the ports of
- * the entries marked.
+ * ports, so those entries must never leave. Returns the ports of the entries marked.
  */
-long long flo_model_poison(int id, long long ports, int may_leave)
+long long flo_model_poison(int id, long long ports)
 {
     long long marked = 0;
     if (id < 0 || id >= m.ncells) return 0;
@@ -1618,7 +1617,7 @@ long long flo_model_poison(int id, long long ports, int may_leave)
         if (!((unsigned long long)ports >> e->dst & 1)) continue;
         if (e->state != STATE_ACCEPTED || !e->legal || e->flushable || e->poisoned) continue;
         uncount(e);
-        e->poisoned = (uint8_t)(may_leave ? 2 : 1);
+        e->poisoned = 1;
         marked |= 1ll << e->dst;
     }
     return marked;

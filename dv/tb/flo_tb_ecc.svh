@@ -1,7 +1,6 @@
   import "DPI-C" function longint flo_model_poison(
     input int id,
-    input longint ports,
-    input int may_leave
+    input longint ports
   );
   import "DPI-C" function void flo_ecc_init(input int classes);
   import "DPI-C" function int flo_ecc_event(
@@ -87,7 +86,7 @@
     counted = flo_ecc_event(id, ecc_arm_src[stage], ecc_arm_cls[stage], stage, ports,
                             ecc_arm_double[stage]);
     if (ecc_arm_double[stage]) begin
-      marked = flo_model_poison(id, ports, 0);
+      marked = flo_model_poison(id, ports);
       flo_ecc_dropped(marked, ecc_arm_cls[stage]);
     end
     ecc_hits++;
@@ -742,7 +741,7 @@
     what = $sformatf("control double error on a link from center module %0d, AUTO_FENCE 1", center);
     fatal_prepare(1'b1);
     ctl_inject(STAGE_OM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports(), 0));
+    void'(flo_model_poison(ctl_hit_id, all_ports()));
     wait_cycles(30);
     expect_fatal(center, 1'b1, 32'h0, what);
     wait_fenced(center, waited);
@@ -763,7 +762,7 @@
     for (int k = 0; k < CENTERS; k++) if (k != center) wait_fenced(k, waited);
     fatal_prepare(1'b1);
     ctl_inject(STAGE_OM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports(), 0));
+    void'(flo_model_poison(ctl_hit_id, all_ports()));
     wait_cycles(30);
     expect_fatal(center, 1'b0, others, what);
     expect_fence(center, 1'b0, 1'b0, what);
@@ -776,7 +775,7 @@
     what = $sformatf("control double error on a link into center module %0d, AUTO_FENCE 1", center);
     fatal_prepare(1'b1);
     ctl_inject(STAGE_CM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports(), 0));
+    void'(flo_model_poison(ctl_hit_id, all_ports()));
     wait_cycles(30);
     expect_fatal(center, 1'b1, 32'h0, what);
     wait_cycles(500);
@@ -792,7 +791,7 @@
     what = $sformatf("control double error on a link into center module %0d, AUTO_FENCE 0", center);
     fatal_prepare(1'b0);
     ctl_inject(STAGE_CM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports(), 0));
+    void'(flo_model_poison(ctl_hit_id, all_ports()));
     wait_cycles(30);
     expect_fatal(center, 1'b0, 32'h0, what);
     expect_fence(center, 1'b0, 1'b0, what);
