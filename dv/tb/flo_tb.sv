@@ -1528,6 +1528,7 @@ module flo_tb #(
   endtask
 
   `include "flo_tb_mut.svh"
+  `include "flo_tb_ecc.svh"
 
   initial begin
     int lag;
@@ -1552,6 +1553,12 @@ module flo_tb #(
     apply_reset(4);
 
     case (test_name)
+      "ecc_single": test_ecc_single();
+      "ecc_double": test_ecc_double();
+      "ecc_multicast": test_ecc_multicast();
+      "ecc_control": test_ecc_control();
+      "ecc_same_cycle": test_ecc_same_cycle();
+      "ecc_auto_fence": test_ecc_auto_fence();
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();
       "uniform": test_uniform();

@@ -3,4 +3,5 @@
 +incdir+dv/tb
 dv/tb/flo_tb_pkg.sv
 dv/bind/flo_top_chk.sv
+dv/tb/flo_ecc_inject.sv
 dv/tb/flo_tb.sv
