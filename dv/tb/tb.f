@@ -4,3 +4,4 @@ dv/tb/flo_tb_pkg.sv
 dv/bind/flo_top_chk.sv
 dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
+dv/bind/flo_credit_chk.sv
