@@ -5,3 +5,4 @@ dv/bind/flo_top_chk.sv
 dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
+dv/bind/flo_cm_sched_inv.sv
