@@ -13,11 +13,11 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top test test-long elab model mutants mutants-draw clean
+.PHONY: all ci lint lint-top test test-long elab formal model mutants mutants-draw clean
 
 all: ci
 
-ci: lint test elab mutants
+ci: lint test elab formal mutants
 
 # lint: both shipped builds in slang, the reduced one in Verilator, which
 # runs out of memory on the full-size build (a listed known issue)
@@ -39,6 +39,19 @@ test-long:
 
 # elab: whole design through synthesis's reader, no latch, loop or bad net
 elab: elab-top
+
+# formal: proofs at C(2,2,2) with two classes. Anything but a pass,
+# an undecided proof included, stops the target
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	mkdir -p $(BUILD)/formal
+	@for job in $(FORMAL_JOBS); do \
+	    name=$$(basename $$job .sby); \
+	    sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	        || { tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; }; \
+	    grep -h "DONE" $(BUILD)/formal/$$name.log; \
+	done
 
 # model: protocol models, outside ci
 model:
