@@ -6,3 +6,4 @@ dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
 dv/bind/flo_cm_sched_inv.sv
+dv/bind/flo_im_disp_inv.sv
