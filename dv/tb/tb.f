@@ -7,3 +7,4 @@ dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
 dv/bind/flo_cm_sched_inv.sv
 dv/bind/flo_im_disp_inv.sv
+dv/bind/flo_cm_bank_inv.sv
