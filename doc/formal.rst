@@ -1,0 +1,145 @@
+Formal proofs
+=============
+
+The correctness of the fabric rests on exact credit counts, on a queue having
+cells in at most one center module, on every cell leaving each store exactly
+once and in order, and on bounded service. These are proved in SymbiYosys,
+two of them only to a bound, at C(2,2,2) with two classes, one unit at a
+time. Each unit has a harness in
+``dv/formal`` that instantiates the unit, drives its inputs freely within the
+rules of its interface, keeps a shadow count of what has been sent and not yet
+returned, and checks the invariants as immediate assertions. ``make formal``
+runs every job and fails on any result other than a pass, an undecided proof
+included.
+
+Every proved invariant is also written as concurrent assertions in a bound
+checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
+in every top-level test at every size tested.
+
+==================  ==========================  ==============================
+Harness             Unit                        Twin in the top-level tests
+==================  ==========================  ==============================
+``fv_im_disp``      ``flo_im_disp``             ``flo_im_disp_inv``
+``fv_cm_sched``     ``flo_cm_sched``            ``flo_cm_sched_inv``
+``fv_credit``       ``flo_credit``, both        ``flo_credit_chk``
+``fv_om_tag``       ``flo_om_tag``              ``flo_om_tag_inv``
+``fv_cm_bank``      ``flo_cm_bank``             ``flo_cm_bank_inv``
+==================  ==========================  ==============================
+
+Properties
+----------
+
+Credits plus occupancy equal capacity. At the IM to CM boundary, the
+dispatcher's count of every CM location (CM j, OM o, port, class, unicast or
+multicast) equals the copies granted to it and not yet returned, and never
+exceeds one reserved cell plus ``CM_LOC_CAP``. The pool and per-class pool
+counts of every CM bank equal the sum of ``max(0, k - 1)`` over its locations
+and stay within the pool and the class caps. At the CM to OM boundary the same
+holds for the counts that each CM output scheduler keeps of the OM locations
+of its (CM, port) banks, with the OM caps.
+
+One center module per queue. For every IM queue, the copies granted and not
+returned sit in one CM only, that CM is the queue's pinned CM, and the
+queue's in-flight count equals their number.
+
+Nothing lost or duplicated. Each return network delivers every return exactly
+once, to its own destination, exactly two cycles after it was issued, with its
+own payload. The OM tag FIFO of each (port, class) returns every tag once and
+never overflows. A CM bank reads every stored cell once and never reuses the
+address of a cell that is still stored.
+
+Order. A watched tag leaves the OM tag FIFO exactly when every tag pushed
+before it has left, with pushes of one cycle ordered by link. A watched cell
+leaves its CM location after every earlier cell of that location and before
+any later one.
+
+Progress. In a CM output scheduler, a class-0 request that stays eligible (a
+cell waiting and room at its OM location) is picked within
+``MODULES * (MOD_PORTS + 1)`` read cycles, which is six slots at C(2,2,2). The
+bound is reached, so it is exact.
+
+Results
+-------
+
+Times are wall-clock times of ``make formal`` with Yosys 0.69 on the
+development machine, which was shared with other jobs. A bounded proof covers
+the given number of cycles from reset.
+
+========================  =============  ============  ============  =================  ======  =====
+Property                  Scope          Abstraction   Engine        Depth              Result  Time
+========================  =============  ============  ============  =================  ======  =====
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    86 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    86 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
+return delivery           flo_credit     1             smtbmc yices  k-induction, 4     pass    2 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    7 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    29 s
+========================  =============  ============  ============  =================  ======  =====
+
+The dispatcher and CM bank proofs are bounded because no unbounded proof of
+them finished. k-induction of the dispatcher at depth 8 was stopped after 11
+minutes in its last step, and at depth 2 its counts fail induction until the
+room of every candidate in the matching pipeline is stated as an invariant,
+which has not been written. abc pdr did not converge on either unit within 7
+minutes. The dispatcher bound covers reset, enqueues and the first grants
+with their charges and returns. Because the caps are free, it also covers a
+location or a class share at a small cap, but not at the default caps. The
+CM bank bound of 12 cycles does not reach address reuse, which needs 24
+writes, so the twin in the top-level tests is the only check of reuse. The
+abc engines need the memories mapped before they run, because reads past the
+end of a FIFO of a depth other than a power of two leave undefined bits.
+
+Abstractions
+------------
+
+1. Each unit is proved alone, at C(2,2,2) with two classes, from one reset.
+   Its inputs are free apart from the interface rules below.
+2. The cap registers take any value during reset and keep it afterwards. The
+   twins in the top-level tests compare occupancy with the largest cap seen
+   since reset, because a cap lowered at run time leaves cells above it.
+3. The dispatcher's environment enqueues one cell per bank in the read cycle
+   of a slot, to a queue with fewer than ``IM_CLASS_SHARE + 1`` cells, with a
+   non-empty member set exactly for multicast. Returns may arrive at any time
+   after the grant, any number per cycle up to one per (CM, OM) pair, but only
+   for a copy that is granted and not yet returned. This allows earlier
+   returns than the links and banks can produce.
+4. The scheduler's bank occupancy bits and multicast member maps are free
+   inputs. Each OM port returns at most one cell per cycle and only cells it
+   holds.
+5. Cell data is reduced to an identifier: a one-bit tag that marks one
+   watched cell among cells tagged zero, or in the CM bank the address that
+   the watched cell was written to.
+6. The CM bank takes a write only while it holds fewer than ``CM_DEPTH``
+   cells, and its scheduler picks only a location with a cell not yet
+   picked.
+
+The rules that the proofs assume are checked where they are produced. A
+return without a matching cell drives a shadow count negative and fails the
+count assertions of ``flo_im_disp_inv`` and ``flo_cm_sched_inv`` in the
+top-level tests. The OM tag FIFO overflow is checked by ``flo_om_chk`` in the
+unit tests and by ``flo_om_tag_inv`` at the top level. The CM bank depth
+follows from the room checks of the dispatcher. The enqueue rules of the
+dispatcher are those of the IM bank and are not checked at the top level.
+
+Helper invariants
+-----------------
+
+k-induction needs the state of each unit tied to the shadow. The harnesses
+assert, and so prove, these as well: the ring pointers and entries of the tag
+FIFO against the watched position, the pool, class and room registers of the
+scheduler against its counts, the distance of the class-0 round-robin pointer
+to a waiting request, and in the dispatcher the queue counts, the member FIFO
+counts, the per-CM load and the output modules of a grant in its last stage
+against the shadow.
+
+Not proved
+----------
+
+Order from source to destination is not proved as one property. It follows
+from the one-CM invariant, from FIFO order in the CM bank and in the OM tag
+FIFO, and from the equal latency of all links, which is a property of the
+link registers and is not proved. The IM bank (its linked lists, free lists
+and admission) and the OM bank are not in any proof, nor is the ECC drop path.
+End-to-end order and exactly-once delivery are checked in simulation against
+the reference model.

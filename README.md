@@ -44,9 +44,9 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
   register header (`sw/flo_regs.h`).
 
 The design manual is `doc/architecture.rst`, the interface specification
-`doc/interface.rst`, and the review findings with their tests
-`doc/design_review.rst`. The team's own EDA tools and their commands are
-described in `tools/README.rst`.
+`doc/interface.rst`, the review findings with their tests
+`doc/design_review.rst`, and the formal proofs `doc/formal.rst`. The team's
+own EDA tools and their commands are described in `tools/README.rst`.
 
 ## Build and test
 
@@ -58,6 +58,7 @@ targets:
 | `make lint` | Verilator `-Wall` and slang on the top level (see the known issues for the sizes) |
 | `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
+| `make formal` | SymbiYosys proofs of the credit, one-CM, order and service invariants at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/mutants.tsv`) |
 
 Outside CI: `make test-long` (full-size acceptance runs), `make model`
@@ -86,6 +87,7 @@ Each figure names the target that measured it.
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | pin, credit, return and fence messages | no error, 680,763 states, 25 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
+| formal proofs at C(2,2,2), two classes | 7 jobs pass, 2 of them bounded at 10 and 12 cycles, 2 min 14 s in all | | `make formal` (`doc/formal.rst`) |
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size, from `make synth-units`
@@ -128,7 +130,8 @@ Work may land with these. A release has none of them.
 | `flo_im_buf` fails hold in layout | -323 ps at C(4,4,4), at inputs that drive macro data pins through a deep clock tree (`make pnr`). |
 | Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) Verilator was killed after about five minutes on this machine. slang and synthesis's reader do check the full size. |
-| Coverage and formal targets are not written | Every unit now runs at the top level, so line and branch coverage, the SymbiYosys proofs and their twins as concurrent assertions are due. A Verilator build of the top-level testbench took 42 minutes at C(4,4,4). |
+| Coverage target is not written | Every unit now runs at the top level, so line and branch coverage is due. A Verilator build of the top-level testbench took 42 minutes at C(4,4,4). |
+| Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
 | ECC counters can undercount | Two stages that report an error for the same source port in one cycle are merged into one count. |
 | Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
 | ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
