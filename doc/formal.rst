@@ -72,7 +72,7 @@ IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10
 one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    86 s
 CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
-return delivery           flo_credit     1             smtbmc yices  k-induction, 4     pass    2 s
+return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    2 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    7 s
 CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    29 s
 ========================  =============  ============  ============  =================  ======  =====
