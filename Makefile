@@ -13,11 +13,11 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top test test-long elab coverage model mutants mutants-draw clean
+.PHONY: all ci lint lint-top test test-long elab coverage formal model mutants mutants-draw clean
 
 all: ci
 
-ci: lint test elab coverage mutants
+ci: lint test elab coverage formal mutants
 
 # lint: both shipped builds in slang, the reduced one in Verilator, which
 # runs out of memory on the full-size build (a listed known issue)
@@ -44,6 +44,19 @@ elab: elab-top
 # merged over the sizes of dv/coverage/runs.txt, with a goal of 90% each
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
+
+# formal: proofs at C(2,2,2) with two classes. Anything but a pass,
+# an undecided proof included, stops the target
+FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+
+formal:
+	mkdir -p $(BUILD)/formal
+	@for job in $(FORMAL_JOBS); do \
+	    name=$$(basename $$job .sby); \
+	    sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
+	        || { tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; }; \
+	    grep -h "DONE" $(BUILD)/formal/$$name.log; \
+	done
 
 # model: protocol models, outside ci
 model:

@@ -44,9 +44,9 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
   register header (`sw/flo_regs.h`).
 
 The design manual is `doc/architecture.rst`, the interface specification
-`doc/interface.rst`, and the review findings with their tests
-`doc/design_review.rst`. The team's own EDA tools and their commands are
-described in `tools/README.rst`.
+`doc/interface.rst`, the review findings with their tests
+`doc/design_review.rst`, and the formal proofs `doc/formal.rst`. The team's
+own EDA tools and their commands are described in `tools/README.rst`.
 
 ## Build and test
 
@@ -59,6 +59,7 @@ targets:
 | `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of selected top-level tests in Verilator, at reduced sizes (`dv/tests/README.rst`) |
+| `make formal` | SymbiYosys proofs of the credit, one-CM, order and service invariants at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/mutants.tsv`) |
 
 Outside CI: `make test-long` (full-size acceptance runs), `make model`
@@ -89,6 +90,7 @@ Each figure names the target that measured it.
 | dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
 | one-line RTL faults (mutants), 15 in control logic and 15 in data | 24 killed, 6 proved equivalent, none waived | 30 rows, at most 2 waived | `make mutants` (`dv/mutants/README.rst`) |
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines, 95.0% of branches, 29 of 32 cover points | 90% | `make coverage` |
+| formal proofs at C(2,2,2), two classes | 7 jobs pass, 2 of them bounded at 10 and 12 cycles, 2 min 14 s in all | | `make formal` (`doc/formal.rst`) |
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size, from `make synth-units`
@@ -132,7 +134,7 @@ Work may land with these. A release has none of them.
 | Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint on this machine, where its queue, credit, match and candidate blocks alone take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader do check the full size. |
 | Coverage runs at reduced sizes only | `make coverage` merges runs at C(2,2,2) and C(2,4,2) with two classes. C(4,4,4) is left out to keep the target near ten minutes on two cores, and the full size does not fit a Verilator build. |
-| Formal target is not written | The SymbiYosys proofs and their twins as concurrent assertions are due. |
+| Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
 | ECC counters can undercount | Two stages that report an error for the same source port in one cycle are merged into one count. |
 | Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
 | ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
