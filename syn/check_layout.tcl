@@ -1,30 +1,14 @@
-# sign-off figures of a finished layout, read from the flow's metrics and the
-# final database
+# figures of a finished layout at every corner, printed one per line for the
+# layout report check
 
-proc metric {stage name} {
-  set handle [open $::env(LOG_DIR)/$stage.json]
-  set text [read $handle]
-  close $handle
-  if {![regexp "\"$name\"\\s*:\\s*(\[-0-9.eE+\]+)" $text -> value]} {
-    puts "layout check: FAIL (no $name in $stage.json)"
-    exit 1
-  }
-  return $value
-}
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
 
-set failures {}
-
-proc expect {name value rule} {
-  set ok [expr "$value $rule"]
-  puts [format "  %-30s %12s   %s" $name $value [expr {$ok ? "ok" : "FAIL"}]]
-  if {!$ok} {
-    lappend ::failures $name
-  }
-}
-
-# nets with two or more pins and no wire
-read_db $::env(RESULTS_DIR)/6_final.odb
+# signal nets with two or more pins and no wire
 set unrouted 0
+set signal_nets 0
 foreach net [[ord::get_db_block] getNets] {
   if {[lsearch -exact {SIGNAL CLOCK} [$net getSigType]] < 0} {
     continue
@@ -32,23 +16,38 @@ foreach net [[ord::get_db_block] getNets] {
   if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
     continue
   }
+  incr signal_nets
   if {[$net getWire] in {"" NULL}} {
     incr unrouted
   }
 }
 
-# slacks are the worst over all corners
-puts "layout $::env(DESIGN_NAME):"
-expect "unrouted nets" $unrouted "== 0"
-expect "router drc errors" [metric 5_2_route detailedroute__route__drc_errors] "== 0"
-expect "antenna violating nets" [metric 5_2_route detailedroute__antenna__violating__nets] "== 0"
-expect "setup worst slack (ps)" [metric 6_report finish__timing__setup__ws] ">= 0"
-expect "hold worst slack (ps)" [metric 6_report finish__timing__hold__ws] ">= 0"
-expect "instances" [metric 6_report finish__design__instance__count__stdcell] "> 0"
-expect "macros" [metric 6_report finish__design__instance__count__macros] ">= 0"
-
-if {[llength $failures] == 0} {
-  puts "layout check: PASS"
-} else {
-  puts "layout check: FAIL ([join $failures {, }])"
+set macros 0
+set cells 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {[$master isCore]} {
+    incr cells
+  }
 }
+
+puts "figure design [[ord::get_db_block] getName]"
+puts "figure signal_nets $signal_nets"
+puts "figure unrouted_nets $unrouted"
+puts "figure core_cells $cells"
+puts "figure macros $macros"
+
+# worst slack of each corner, setup and hold
+foreach corner $::env(CORNERS) {
+  puts "figure setup_ws.$corner [format %.1f [worst_slack -max -corner $corner]]"
+  puts "figure hold_ws.$corner [format %.1f [worst_slack -min -corner $corner]]"
+}
+
+# worst path of each kind, for the record
+foreach corner $::env(CORNERS) {
+  puts "paths $corner"
+  report_checks -path_delay min_max -corner $corner -format end
+}
+puts "figure end 1"

@@ -29,5 +29,8 @@ export PLACE_DENSITY ?= 0.60
 # wide datapath ports outnumber the pin slots at every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# reset paths are timed after placement
+export PRE_CTS_TCL = $(FLO_ROOT)/syn/time_reset.tcl
+
 # hold repair aims past zero, because routing can take back some 20 ps
 export HOLD_SLACK_MARGIN ?= 20

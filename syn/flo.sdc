@@ -28,5 +28,7 @@ set_input_delay -clock clk_io -min $io_min [all_inputs -no_clocks]
 set_output_delay -clock clk_io -max $io_max [all_outputs]
 set_output_delay -clock clk_io -min $io_min [all_outputs]
 
-# the reset is not buffered before placement, so only data pins are timed here
+# The reset net has no buffers until placement repairs it, so it is cut here to
+# keep one unbuffered net from driving synthesis and placement. The layout
+# removes this exception before clock tree synthesis.
 set_false_path -from [get_ports rst]
