@@ -73,9 +73,16 @@ pnr:
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(PNR_NAME): laypnr, log in $(PNR_DIR)/flow.log"
 	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; echo "pnr $(PNR_NAME): flow failed"; exit 1; }
-	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/check_layout.tcl) RUN_LOG_NAME_STEM=check > $(PNR_DIR)/check.log 2>&1; \
-	    sed -n '/^layout /,$$p' $(PNR_DIR)/check.log | tee $(PNR_DIR)/summary.txt; \
-	    grep -q '^layout check: PASS' $(PNR_DIR)/check.log
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-check PNR_TOP=$(PNR_TOP) PNR_PARAMS="$(PNR_PARAMS)"
+
+# figures of a finished layout, read back by tools/check_layout.py; a missing
+# report, section or figure fails
+.PHONY: pnr-check
+pnr-check:
+	@$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/check_layout.tcl) RUN_LOG_NAME_STEM=check > $(PNR_DIR)/check.out 2>&1 \
+	    || { tail -n 20 $(PNR_DIR)/check.out; echo "pnr $(PNR_NAME): layout check script failed"; exit 1; }
+	@$(PYTHON) tools/check_layout.py $(PNR_DIR) $(PNR_TOP) > $(PNR_DIR)/summary.txt; status=$$?; \
+	    cat $(PNR_DIR)/summary.txt; exit $$status
 
 # equivalence of the routed netlist (EQ_NETLIST=synth: the synthesized one) to the rtl
 EQ_NETLIST ?= routed
