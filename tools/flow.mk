@@ -3,7 +3,7 @@
 
 include syn/asap7.mk
 
-SYN_TOP ?= flo_credit
+SYN_TOP ?=
 SYN_PARAMS ?=
 unit_lists = $(if $(wildcard rtl/$(1:flo_%=%)/files.f),rtl/common/files.f rtl/$(1:flo_%=%)/files.f,$(TOP_LIST))
 SYN_LISTS ?= $(call unit_lists,$(SYN_TOP))
@@ -11,19 +11,27 @@ SPACE := $(subst ,, )
 COMMA := ,
 SYN_NAME = $(SYN_TOP)$(subst =,,$(subst $(SPACE),,$(foreach param,$(SYN_PARAMS),.$(param))))
 SYN_DIR = $(BUILD)/synth/$(SYN_NAME)
-SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth
+SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-one
+SYN_THREADS ?= $(if $(filter-out 1 2 3,$(JOBS)),4,$(JOBS))
+SYN_BLACKBOX ?=
+SYN_PORT_TIMES ?=
+SYN_MODEL_LIBS ?=
 SYN_UNITS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress flo_credit flo_fence flo_stats flo_regs
 
-.PHONY: synth synth-units
+.PHONY: synth synth-one synth-full synth-models synth-units
+
+# one unit with SYN_TOP, else the whole design, unit by unit
+synth: $(if $(SYN_TOP),synth-one,synth-full)
 
 # fails unless the FLOW-040 result line is found and read, or when its slack is negative
-synth:
+synth-one:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(SYN_DIR); rm -f $(SYN_DIR)/summary.txt
 	@echo "synth $(SYN_NAME): gatesyn, log in $(SYN_DIR)/synth.log"
 	@SYN_TOP="$(SYN_TOP)" SYN_PARAMS="$(SYN_PARAMS)" SYN_LISTS="$(SYN_LISTS)" \
-	    SYN_LIBS="$(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)" SYN_MACROS="$(FLO_MACROS)" \
-	    SYN_DONT_USE="$(FLO_DONT_USE)" SYN_SDC=syn/flo.sdc SYN_OUT=$(SYN_DIR) SYN_THREADS=$(JOBS) \
+	    SYN_LIBS="$(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS) $(SYN_MODEL_LIBS)" SYN_MACROS="$(FLO_MACROS)" \
+	    SYN_DONT_USE="$(FLO_DONT_USE)" SYN_SDC=syn/flo.sdc SYN_OUT=$(SYN_DIR) SYN_THREADS=$(SYN_THREADS) \
+	    SYN_BLACKBOX="$(SYN_BLACKBOX)" SYN_PORT_TIMES="$(SYN_PORT_TIMES)" \
 	    gatesyn tools/synth.tcl > $(SYN_DIR)/synth.log 2>&1 \
 	    || { tail -n 20 $(SYN_DIR)/synth.log; echo "synth $(SYN_NAME): gatesyn failed"; exit 1; }
 	@log=$(SYN_DIR)/synth.log; \
@@ -38,6 +46,49 @@ synth:
 	    "$(SYN_NAME)" "$$slack" "$$cells" "$$registers" "$$macros" "$$area" "$$period" "$$path" \
 	    | tee $(SYN_DIR)/summary.txt; \
 	test "$$slack" -ge 0 || { echo "synth $(SYN_NAME): setup slack is negative"; exit 1; }
+
+# The whole design is timed one level at a time. The units repeated in the top
+# level are synthesized once each at default size, and a Liberty model of each
+# carries its port timing into the top-level run, where they are black boxes.
+SYN_MODELS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress
+MODEL_DIR = $(BUILD)/synth/models
+MODEL_LIBS = $(SYN_MODELS:%=$(MODEL_DIR)/%.lib)
+SDC_PERIOD = $(shell sed -nE 's/^set clock_period ([0-9.]+).*/\1/p' syn/flo.sdc)
+SDC_IO_SHARE = $(shell sed -nE 's/^set io_max \[expr \{([0-9.]+) \* \$$clock_period\}\].*/\1/p' syn/flo.sdc)
+SDC_UNCERTAINTY = $(shell sed -nE 's/^set_clock_uncertainty -setup ([0-9.]+) .*/\1/p' syn/flo.sdc)
+
+.SECONDEXPANSION:
+$(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(patsubst flo_%,%,$$*)/*.v) \
+    $(wildcard rtl/common/*.v rtl/include/*.vh) syn/flo.sdc tools/synth.tcl tools/unit_lib.py
+	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" \
+	    || { echo "synth: cannot read the period, port share or uncertainty of syn/flo.sdc"; exit 1; }
+	@mkdir -p $(MODEL_DIR)
+	@$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS= SYN_PORT_TIMES=$(abspath $(BUILD))/synth/$*/$*.ports \
+	    || test -s $(BUILD)/synth/$*/summary.txt
+	@ports=$(BUILD)/synth/$*/$*.ports; \
+	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $(BUILD)/synth/$*/summary.txt --cell $* \
+	    --period $(SDC_PERIOD) --io-delay $$(awk 'BEGIN { print $(SDC_IO_SHARE) * $(SDC_PERIOD) }') \
+	    --uncertainty $(SDC_UNCERTAINTY) -o $@
+
+synth-models: $(MODEL_LIBS)
+
+# every slack of the units and of the top level must be met; totals count
+# each unit once for every instance in the top-level netlist
+synth-full: $(MODEL_LIBS)
+	@$(SYN_MAKE) SYN_TOP=flo_top SYN_PARAMS= SYN_BLACKBOX="$(SYN_MODELS)" SYN_MODEL_LIBS="$(MODEL_LIBS)" \
+	    || test -s $(BUILD)/synth/flo_top/summary.txt
+	@out=$(BUILD)/synth/full.txt; rm -f $$out; status=0; \
+	for unit in $(SYN_MODELS); do \
+	    count=$$(grep -cE "^ *$$unit +[a-zA-Z_]" $(BUILD)/synth/flo_top/flo_top.v); \
+	    echo "$$count x $$(cat $(BUILD)/synth/$$unit/summary.txt)" >> $$out; \
+	done; \
+	echo "1 x $$(cat $(BUILD)/synth/flo_top/summary.txt) (units as models)" >> $$out; \
+	awk '{ n = $$1; slack = $$5; cells += n * $$7; regs += n * $$9; macros += n * $$11; area += n * $$14; \
+	       if ($$3 == "flo_top") cells -= boxes; else boxes += n; \
+	       if (slack < worst || NR == 1) worst = slack } \
+	     END { printf "whole design: worst slack %d ps, %d cells, %d registers, %d macros, area %.0f um2\n", \
+	           worst, cells, regs, macros, area; exit worst < 0 }' $$out >> $$out || status=1; \
+	cat $$out; exit $$status
 
 # every unit whose rtl exists, at default size; the summary table goes to synth/summary.txt
 synth-units:
@@ -116,3 +167,33 @@ equiv:
 	@echo "eqcheck $(PNR_NAME) $(EQ_NETLIST): log in $(EQ_DIR)/eq.log"
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
 	    grep -o 'Verdict: .*' eq.log | cut -c1-200; exit $$status
+
+# one top-level test on the synthesized netlist in the simulator, from X, with
+# the kit's cell models and the macro models; the top checker binds by the
+# parameters that the netlist lost, so they are written back into its header
+GATE_PARAMS ?= MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2
+GATE_TEST ?= uniform
+GATE_SEED ?= 60
+GATE_CYCLES ?= 2000
+GATE_NAME = flo_top$(subst =,,$(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),.$(param))))
+GATE_DIR = $(BUILD)/gate/$(GATE_NAME)
+GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_HEADER = $(GATE_PARAMS) GROUPS=1024 UPSTREAM_LAG=2
+
+.PHONY: gate-test
+gate-test:
+	@$(SYN_MAKE) SYN_TOP=flo_top SYN_PARAMS="$(GATE_PARAMS)"
+	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
+	@header='$(subst $(SPACE),$(COMMA) ,$(addprefix parameter ,$(GATE_HEADER)))'; \
+	    sed -E "0,/^module flo_top *\(/s//module flo_top #($$header) (/" $(BUILD)/synth/$(GATE_NAME)/flo_top.v > $(GATE_DIR)/flo_top.v
+	@grep -q '^module flo_top #(' $(GATE_DIR)/flo_top.v || { echo "gate-test: no flo_top header in the netlist"; exit 1; }
+	@{ echo "+incdir+$(CURDIR)/$(INCDIR)"; echo "$(abspath $(GATE_DIR))/flo_top.v"; \
+	   for model in $(GATE_CELLS) $(addprefix $(CURDIR)/rtl/common/,$(addsuffix .v,$(FLO_MACROS))) \
+	       $(addprefix $(CURDIR)/,dv/tb/flo_tb_pkg.sv dv/bind/flo_top_chk.sv dv/tb/flo_tb.sv); do echo $$model; done; } \
+	    > $(GATE_DIR)/gate.f
+	@echo "gate-test $(GATE_NAME) $(GATE_TEST): poppy, log in $(GATE_DIR)/sim.log"
+	@cd $(GATE_DIR) && poppy sim -nospecify -f gate.f --top flo_tb --seed $(GATE_SEED) \
+	    $(addprefix -G,$(GATE_PARAMS)) $(sort $(wildcard $(CURDIR)/dv/model/*.c)) \
+	    +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$(GATE_CYCLES) > sim.log 2>&1; status=$$?; \
+	    tail -n 5 sim.log; \
+	    test $$status -eq 0 && ! grep -q '^FAIL' sim.log && grep -q '^PASS $(GATE_TEST)' sim.log

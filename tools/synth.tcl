@@ -72,6 +72,11 @@ foreach source $sources {
 # a register must keep its polarity for the equivalence check
 set_design_rules -same_polarity
 
+# units timed from their own models one level down
+foreach box [env_or SYN_BLACKBOX ""] {
+  lappend options -blackbox $box
+}
+
 read_rtl -top $top {*}$options $rtl
 link_design $top
 read_sdc $::env(SYN_SDC)
@@ -80,3 +85,16 @@ synthesize -stages $out/stages
 write_netlist $out/$top.v
 report_cell_usage
 report_checks -path_count 1
+
+# ports, the estimate of the layout and every path through the unit, for a
+# timing model of this unit one level up
+set port_times [env_or SYN_PORT_TIMES ""]
+if {$port_times ne ""} {
+  set handle [open $port_times w]
+  foreach port [get_ports *] {
+    puts $handle "[get_property $port direction] [get_full_name $port]"
+  }
+  close $handle
+  report_estimate -path_count 1 > $port_times.estimate
+  report_checks -from [all_inputs] -to [all_outputs] -group_path_count 100000 -format end > $port_times.through
+}
