@@ -108,8 +108,11 @@ synth-units:
 	cat $(BUILD)/synth/summary.txt; exit $$status
 
 # layout: gatesyn's netlist through the OpenROAD flow scripts with laypnr
-PNR_TOP ?= flo_egress
-PNR_PARAMS ?= MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2
+PNR_TOP ?=
+PNR_SIZE = MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2
+PNR_UNITS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress flo_credit flo_fence flo_stats flo_regs
+pnr_params = $(if $(filter flo_credit,$(1)),SOURCES=4 ENTRIES=4 DESTS=4,$(PNR_SIZE))
+PNR_PARAMS ?= $(call pnr_params,$(PNR_TOP))
 PNR_NAME = $(PNR_TOP)$(subst =,,$(subst $(SPACE),,$(foreach param,$(PNR_PARAMS),.$(param))))
 PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_NAME)
 PNR_NETLIST = $(abspath $(BUILD))/synth/$(PNR_NAME)/$(PNR_TOP).v
@@ -118,8 +121,20 @@ PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
     FLO_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS) \
     OPENROAD_EXE=$$(command -v laypnr)
 
-.PHONY: pnr
-pnr:
+.PHONY: pnr pnr-one pnr-all
+pnr: $(if $(PNR_TOP),pnr-one,pnr-all)
+
+# every unit in turn; the first line of each summary goes to pnr/summary.txt
+pnr-all:
+	@mkdir -p $(BUILD)/pnr; rm -f $(BUILD)/pnr/summary.txt; status=0; \
+	for top in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-one PNR_TOP=$$top \
+	        && echo "$$top: PASS" >> $(BUILD)/pnr/summary.txt \
+	        || { echo "$$top: FAIL" >> $(BUILD)/pnr/summary.txt; status=1; }; \
+	done; \
+	cat $(BUILD)/pnr/summary.txt; exit $$status
+
+pnr-one:
 	@$(SYN_MAKE) SYN_TOP=$(PNR_TOP) SYN_PARAMS="$(PNR_PARAMS)"
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr $(PNR_NAME): laypnr, log in $(PNR_DIR)/flow.log"
@@ -141,8 +156,19 @@ EQ_DIR = $(abspath $(BUILD))/eq/$(PNR_NAME).$(EQ_NETLIST)
 EQ_LIBS = $(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)
 EQ_SOURCE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_NETLIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v)
 
-.PHONY: equiv
-equiv:
+.PHONY: equiv equiv-one equiv-all
+equiv: $(if $(PNR_TOP),equiv-one,equiv-all)
+
+equiv-all:
+	@mkdir -p $(BUILD)/eq; rm -f $(BUILD)/eq/summary.txt; status=0; \
+	for top in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-one PNR_TOP=$$top \
+	        && echo "$$top: EQUIVALENT" >> $(BUILD)/eq/summary.txt \
+	        || { echo "$$top: FAIL" >> $(BUILD)/eq/summary.txt; status=1; }; \
+	done; \
+	cat $(BUILD)/eq/summary.txt; exit $$status
+
+equiv-one:
 	@test -f $(EQ_SOURCE) || { echo "eqcheck: no netlist $(EQ_SOURCE), run make pnr first"; exit 1; }
 	@rm -rf $(EQ_DIR); mkdir -p $(EQ_DIR)/in
 	@gatesyn ref --top $(PNR_TOP) $(addprefix --lib ,$(EQ_LIBS)) $(addprefix --blackbox ,$(FLO_MACROS)) \
