@@ -198,19 +198,22 @@ equiv-one:
 # the kit's cell models and the macro models; the top checker binds by the
 # parameters that the netlist lost, so they are written back into its header
 GATE_PARAMS ?= MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2
-GATE_TEST ?= uniform
-GATE_SEED ?= 60
-GATE_CYCLES ?= 2000
+GATE_TEST ?= multicast
+GATE_SEED ?= 71
+GATE_CYCLES ?= 1000
+GATE_ARGS ?= +stats
 GATE_NAME = flo_top$(subst =,,$(subst $(SPACE),,$(foreach param,$(GATE_PARAMS),.$(param))))
 GATE_DIR = $(BUILD)/gate/$(GATE_NAME)
 GATE_CELLS = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_HEADER = $(GATE_PARAMS) GROUPS=1024 UPSTREAM_LAG=2
 
 .PHONY: gate-test
-gate-test:
+$(BUILD)/synth/$(GATE_NAME)/flo_top.v: $(wildcard rtl/*/*.v rtl/include/*.vh) syn/flo.sdc tools/synth.tcl
 	@$(SYN_MAKE) SYN_TOP=flo_top SYN_PARAMS="$(GATE_PARAMS)"
+
+gate-test: $(BUILD)/synth/$(GATE_NAME)/flo_top.v
 	@rm -rf $(GATE_DIR); mkdir -p $(GATE_DIR)
-	@header='$(subst $(SPACE),$(COMMA) ,$(addprefix parameter ,$(GATE_HEADER)))'; \
+	@header='$(subst |, ,$(subst $(SPACE),$(COMMA)|,$(foreach param,$(GATE_HEADER),parameter|$(param))))'; \
 	    sed -E "0,/^module flo_top *\(/s//module flo_top #($$header) (/" $(BUILD)/synth/$(GATE_NAME)/flo_top.v > $(GATE_DIR)/flo_top.v
 	@grep -q '^module flo_top #(' $(GATE_DIR)/flo_top.v || { echo "gate-test: no flo_top header in the netlist"; exit 1; }
 	@{ echo "+incdir+$(CURDIR)/$(INCDIR)"; echo "$(abspath $(GATE_DIR))/flo_top.v"; \
@@ -220,6 +223,6 @@ gate-test:
 	@echo "gate-test $(GATE_NAME) $(GATE_TEST): poppy, log in $(GATE_DIR)/sim.log"
 	@cd $(GATE_DIR) && poppy sim -nospecify -f gate.f --top flo_tb --seed $(GATE_SEED) \
 	    $(addprefix -G,$(GATE_PARAMS)) $(sort $(wildcard $(CURDIR)/dv/model/*.c)) \
-	    +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$(GATE_CYCLES) > sim.log 2>&1; status=$$?; \
+	    +test=$(GATE_TEST) +seed=$(GATE_SEED) +cycles=$(GATE_CYCLES) $(GATE_ARGS) > sim.log 2>&1; status=$$?; \
 	    tail -n 5 sim.log; \
 	    test $$status -eq 0 && ! grep -q '^FAIL' sim.log && grep -q '^PASS $(GATE_TEST)' sim.log
