@@ -26,6 +26,9 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
+# clock pin in the middle of an edge
+export PRE_IO_PLACEMENT_TCL = $(FLO_ROOT)/syn/place_clock_pin.tcl
+
 # wide datapath ports outnumber the pin slots at every second track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
