@@ -161,7 +161,7 @@ def main():
     expect("ports without min and max delay", len(unpaired), not unpaired)
     exceptions = len(re.findall(r"^set_(false_path|multicycle_path)\b", sdc, re.M))
     expect("path exceptions after placement", exceptions, exceptions == 0)
-    expect("core cells", figures["core_cells"], number(figures["core_cells"], "cells") > 0)
+    expect("cells, fill included", figures["core_cells"], number(figures["core_cells"], "cells") > 0)
     expect("macros", figures["macros"], number(figures["macros"], "macros") >= 0)
 
     print(f"layout {args.top}:")
