@@ -187,6 +187,8 @@ equiv-one:
 	   echo "golden_x: free"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
+	   echo "reset: {rst: 1}"; \
+	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/st']"; \
 	   echo "budget_wall_s: 1800"; \
 	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
