@@ -582,7 +582,9 @@
       // a cell of a fresh flow may take any module, so offer cells until one passes the named one
       while (ctl_hits == hits_before && cycle - start < ECC_HIT_TIMEOUT) begin
         flo_model_inject(src, dst, cls);
-        wait_cycles(40);
+        // return in the cycle of the hit, so the model learns of the drop before a later
+        // cell of the flow can leave
+        for (int step = 0; step < 40 && ctl_hits == hits_before; step++) @(posedge clk);
       end
     end else begin
       flo_model_inject(src, dst, cls);
