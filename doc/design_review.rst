@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. They worked concrete cases
 through it and reported only faults they could show. A second review of the
-plan added the S rows. Every row gives the failing case, its severity, the fix
+plan added the S rows, and reviews of later changes to the architecture
+continue them. Every row gives the failing case, its severity, the fix
 now in the design or the reason for none, and the test or run that covers it.
 
 .. list-table::
@@ -174,3 +175,71 @@ now in the design or the reason for none, and the test or run that covers it.
        ahead of pinned queues of its class.
      - dispatcher unit test ``free_beside_pinned`` at m = 4, 8 and 16, with
        both pinned queues of the bank backlogged, one on each link
+   * - S7
+     - Bank 0 holds a class-0 queue pinned to link 1 that receives one cell
+       every two slots, and one class-0 cell for another port in a free
+       queue. Every grant of the pinned queue is followed in the next slot by
+       a grant of the same cell that the correction drops, because stage A
+       has not yet seen the first. The pinned sub-pass of the class-0 pass
+       therefore takes bank 0 in every slot, and the free cell waits until it
+       turns urgent after 64 slots while the second pass gives bank 0 to bulk
+       queues in every other slot. The cell leaves after about 153 cycles
+       (128 waiting and 25 of transit) against the 96-cycle class-0 bound.
+     - serious
+     - Put the corrected class-0 requests into the second pass ahead of
+       class 1, so that the bank and link of a dropped class-0 grant go to
+       class 0 first.
+     - dispatcher unit test to be written: the case above with a class-3
+       backlog in bank 0, expecting no class-3 grant from bank 0 while the
+       class-0 cell waits
+   * - S8
+     - At default size, port 1 of IM 0 sends class 0 at line rate to port 8
+       through CM 0, which keeps fewer than ten of its cells in flight there.
+       Class-3 cells of ports 2 to 7 for paused pairs are parked ten deep in
+       CMs 1 to 7. Port 0 keeps two class-1 queues (ports 24 and 25, pinned to
+       CMs 1 and 2) backlogged and has one class-1 cell for port 26 in a free
+       queue. When that queue turns urgent, stage A picks CM 0 for it as the
+       least loaded link. The class-0 pass gives CM 0 to port 1 in every slot,
+       so the claim fails, and the pinned sub-pass gives bank 0 to the queue
+       for port 24 or 25. The cell for port 26 is not granted for as long as
+       this traffic lasts.
+     - serious
+     - An urgent queue also masks the pinned requests of its own bank and
+       class, so that after a failed claim it keeps its bank for the free
+       sub-pass and meets the links left by the class-0 pass least loaded
+       first.
+     - dispatcher unit test ``free_beside_pinned``, extended with a class-0
+       line-rate flow from another bank on the least-loaded link
+   * - S9
+     - Port 0 offers class-1 multicast at 60% of line rate. Its multicast
+       queue, granted in slot s, is offered again in slot s+1 and dropped,
+       because the correction keeps a second grant for unicast queues only.
+       The queue is granted at most every other slot, 96 Mcells/s against
+       115 offered. If only the holder of the class's turn is offered, as the
+       multicast rules read, the same limit applies to the eight ports of
+       the IM together, although the ingress can look up one multicast cell
+       per port per slot.
+     - minor
+     - The requirements give no multicast rate, so the limit must at least
+       be stated in the interface specification. To lift it, stage A moves
+       the turn past a holder that it offers and keeps the OM set of the
+       next head cell, so that a second grant can be confirmed.
+     - top-level multicast load test at C(4,4,4), to be written, measuring
+       the delivered multicast rate per IM and class
+   * - S10
+     - Stage D grants a class-1 multicast cell of IM 0 on CM 1 to OMs 1
+       and 2, which takes the last class-1 pool cell of crosspoint bank
+       (CM 1, IM 0, OM 2). In the next slot a non-empty class-1 unicast
+       location of IM 0 for port 17 (OM 2) is a candidate on CM 1, from
+       tables that still show one free pool cell. The second correction rule
+       compares one CM and one OM and does not say how an OM set matches, so
+       as written the candidate is kept and the class exceeds ``CLASS_CAP``
+       in that bank. The same holds with the two grants swapped. The Murphi
+       model leaves out multicast and the shared pool, so nothing checks it.
+     - minor
+     - State that the rule matches every crosspoint bank written by the
+       stage-D grant and read by the candidate, using the OM set of either
+       grant when it is multicast, and that credit for two cells is checked
+       in each such bank.
+     - dispatcher unit test to be written with the case above, and the CM
+       credit range assertion at the top level
