@@ -243,3 +243,43 @@ now in the design or the reason for none, and the test or run that covers it.
        in each such bank.
      - dispatcher unit test to be written with the case above, and the CM
        credit range assertion at the top level
+   * - S11
+     - Port 0 sends class-2 bursts to ports 8 to 15 in turn, and each pair is
+       paused once its burst has filled the OM and CM locations. The IM
+       threshold lets the eight parked locations of bank 0 take 16, 16, 11,
+       7, 5, 3, 2 and 1 pool cells, so F is 3, H is 0 and ``avail_pool`` of
+       class 2 on port 0 stays 0. Every class-2 location of port 0 is then
+       limited to rule b, one cell per availability round trip (release at
+       the dispatch read about 10 cycles after the header, then
+       ``AVAIL_LAG`` and ``UPSTREAM_LAG``), or about 13% of line rate. A
+       class-2 flow from port 0 to port 40 at 50% of line rate drops to that
+       rate, where the requirements allow a change of less than 1%.
+     - serious
+     - Keep a class reserve R of one availability loop (about 8 cells) that
+       a location may use only while its queue has been granted within the
+       last ``HOLD_SLOTS`` slots. A parked location then takes a pool cell
+       only while u is below ``(F - R) >> 1``, and the availability bits
+       apply the same margin.
+     - top-level test to be written at C(4,4,4): eight class-2 pairs paused
+       in turn beside a 50% class-2 flow from the same input, against the
+       same seed without pause
+   * - S12
+     - One pair (port 8, class 2) is paused after all eight inputs of IM 0
+       have sent it bursts, and placement by load has pinned their eight
+       queues to eight different CMs. The CM location (IM 0, port 8,
+       class 2) then holds 10 cells in every CM, which is the whole class-2
+       share of crosspoint bank (IM 0, OM 1) in every CM. A class-2 flow
+       from IM 0 to port 9 of the same OM has only its reserved cell in
+       each CM and runs at one cell per IM-CM-IM loop (18 cycles, about 11%
+       of line rate). No CM is left for it to move to, contrary to the
+       storage section, and with eight such pairs, one per OM, every class-2
+       flow of IM 0 is limited in the same way.
+     - serious
+     - Place a free queue on the CM where its CM location (IM, port, class)
+       already holds cells, if there is one. A paused pair then fills one
+       CM only, and the hold rule moves other flows off it. The traffic of
+       one location is bounded by one output port, which one link can
+       carry.
+     - top-level test to be written at C(4,4,4): the case above with a
+       line-rate class-2 flow to a port of the same OM, against the same
+       seed without pause
