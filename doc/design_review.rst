@@ -255,7 +255,9 @@ now in the design or the reason for none, and the test or run that covers it.
        class-2 flow from port 0 to port 40 at 50% of line rate drops to that
        rate, where the requirements allow a change of less than 1%.
      - serious
-     - Keep a class reserve R of one availability loop (about 8 cells) that
+     - The threshold was not adopted, so the fixed cap of S4 stands, under
+       which the same bursts close the whole class share. Proposed for a
+       later rule: keep a class reserve R of one availability loop (about 8 cells) that
        a location may use only while its queue has been granted within the
        last ``HOLD_SLOTS`` slots. A parked location then takes a pool cell
        only while u is below ``(F - R) >> 1``, and the availability bits
