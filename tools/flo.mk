@@ -26,6 +26,6 @@ elab-top:
 # every tool a ci target calls must be on the path; a missing one fails
 .PHONY: tools-check
 tools-check:
-	@for tool in poppy gatesyn verilator verilator_coverage slang; do \
+	@for tool in poppy gatesyn verilator verilator_coverage slang sby yosys yices-smt2 eqy; do \
 	    command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
