@@ -38,7 +38,7 @@ PROVED = "dv/mutants/equivalent.txt"
 PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 ROW_LIMIT_S = 240
-TARGET_LIMIT_S = 600
+TARGET_LIMIT_S = 1200
 WATCHDOG_MARGIN = 1000
 ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
 
