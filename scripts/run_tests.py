@@ -10,6 +10,10 @@ may add parameter overrides as NAME=VALUE words, and tests named
 random_start.* start the design from random register values. A test passes
 only when the simulator exits 0 and prints "PASS <name>". A test named in the
 known-issues file may fail without failing the run; it is still reported.
+
+A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
+the simulator than the others (about 17 GB at C(8,8,8)), so it runs alone. The
+other tests run first, --jobs at a time, then the large ones one after another.
 """
 
 import argparse
@@ -25,6 +29,7 @@ TOP_FILELIST = "dv/tb/tb.f"
 TOP_MODULE = "flo_tb"
 MODEL_DIR = "dv/model"
 TIMEOUT_S = 1800
+FULL_SIZE_PORTS = 16
 
 
 def parse_list(path, select):
@@ -57,6 +62,7 @@ def parse_list(path, select):
                     "plusargs": [f"+test={name.split('.')[0]}", f"+seed={seed}", f"+cycles={cycles}"] + extra,
                     "model": True,
                     "random": name.startswith("random_start"),
+                    "large": int(n) * int(r) > FULL_SIZE_PORTS,
                 }
             else:
                 if len(words) < 5:
@@ -72,6 +78,7 @@ def parse_list(path, select):
                     "plusargs": [f"+seed={seed}"] + words[5:],
                     "model": False,
                     "random": False,
+                    "large": False,
                 }
             if group == select:
                 tests.append(test)
@@ -166,23 +173,31 @@ def main():
     known = read_known(args.known)
 
     failed, known_failed, passed = [], [], []
+
+    def report(outcome):
+        name, ok, reason, results, seconds, log = outcome
+        status = "pass" if ok else ("known" if name in known else "FAIL")
+        print(f"{status:5} {name} ({seconds:.0f} s)" + ("" if ok else f": {reason}"), flush=True)
+        for line in results:
+            print(f"      {line}")
+        if ok:
+            passed.append(name)
+            if name in known:
+                print(f"      {name} is listed as a known issue but passed")
+        elif name in known:
+            known_failed.append(name)
+        else:
+            failed.append(name)
+            print(f"      log: {log}")
+
+    small = [t for t in tests if not t["large"]]
+    large = [t for t in tests if t["large"]]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run, t, args.build) for t in tests]
+        futures = [pool.submit(run, t, args.build) for t in small]
         for future in concurrent.futures.as_completed(futures):
-            name, ok, reason, results, seconds, log = future.result()
-            status = "pass" if ok else ("known" if name in known else "FAIL")
-            print(f"{status:5} {name} ({seconds:.0f} s)" + ("" if ok else f": {reason}"), flush=True)
-            for line in results:
-                print(f"      {line}")
-            if ok:
-                passed.append(name)
-                if name in known:
-                    print(f"      {name} is listed as a known issue but passed")
-            elif name in known:
-                known_failed.append(name)
-            else:
-                failed.append(name)
-                print(f"      log: {log}")
+            report(future.result())
+    for test in large:
+        report(run(test, args.build))
 
     if known_failed:
         print(f"known issues failing as listed: {' '.join(sorted(known_failed))}")
