@@ -67,7 +67,7 @@ enum {
 enum { FRAME_FIRST, FRAME_SECOND, FRAME_DISCARD };
 
 /* generator kinds */
-enum { GEN_BERNOULLI, GEN_FLOW, GEN_MULTICAST };
+enum { GEN_BERNOULLI, GEN_FLOW, GEN_MULTICAST, GEN_PACED };
 
 /* counters read back by the testbench */
 enum {
@@ -149,6 +149,7 @@ typedef struct {
     double burst;
     int start;
     int stop;
+    double credit;
     int remain[MAX_PORTS];
     int burst_dst[MAX_PORTS];
     int burst_cls[MAX_PORTS];
@@ -284,6 +285,13 @@ static struct {
     char first_error[512];
     int verbose;
 } m;
+
+/* cells per (source, destination, class) delivered in the window, and a saved copy */
+static struct {
+    long delivered[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+    long baseline[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+    int valid;
+} flows;
 
 static uint64_t rng_next(void)
 {
@@ -920,6 +928,14 @@ static void generate(void)
                 if (gen->load >= 1.0 || rng_unit() < gen->load) enqueue_multicast(src, gen->dst, gen->class_low);
                 continue;
             }
+            if (gen->kind == GEN_PACED) {
+                gen->credit += gen->load;
+                if (gen->credit >= 1.0) {
+                    gen->credit -= 1.0;
+                    enqueue_good(src, gen->dst, gen->class_low);
+                }
+                continue;
+            }
             if (gen->kind == GEN_FLOW) {
                 if (gen->load >= 1.0 || rng_unit() < gen->load) enqueue_good(src, gen->dst, gen->class_low);
                 continue;
@@ -1072,6 +1088,7 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
         m.bytes_pair[c->dst * m.classes + c->cls] += (long)((c->header >> HDR_LEN_LSB) & 0x7F);
         m.delivered_src[c->src]++;
         m.delivered_dst[c->dst]++;
+        flows.delivered[flow_index(c->src, c->dst, c->cls)]++;
     }
 }
 
@@ -1276,6 +1293,7 @@ void flo_model_restart(int seed)
     }
     for (int g = 0; g < m.ngen; g++) {
         memset(m.gen[g].remain, 0, sizeof m.gen[g].remain);
+        m.gen[g].credit = 0.0;
     }
     m.backlog = 0;
 }
@@ -1325,6 +1343,13 @@ void flo_model_add_flow(int src, int dst, int cls, double load, int start, int s
     g->stop = stop;
 }
 
+/* a flow at an exact rate: one cell in every slot where the accumulated load reaches a whole cell */
+void flo_model_add_paced(int src, int dst, int cls, double load, int start, int stop)
+{
+    flo_model_add_flow(src, dst, cls, load, start, stop);
+    if (m.gen[m.ngen - 1].kind == GEN_FLOW) m.gen[m.ngen - 1].kind = GEN_PACED;
+}
+
 void flo_model_inject(int src, int dst, int cls) { enqueue_good(src, dst, cls); }
 
 /* a cell of an error kind, or a forced cell that ignores the availability bits */
@@ -1367,6 +1392,7 @@ void flo_model_window(int low, int high)
     memset(m.delivered_dst, 0, sizeof m.delivered_dst);
     memset(m.delivered_mc_pair, 0, sizeof m.delivered_mc_pair);
     memset(m.offered_mc_pair, 0, sizeof m.offered_mc_pair);
+    memset(flows.delivered, 0, sizeof flows.delivered);
 }
 
 void flo_model_clear_latency(void)
@@ -1475,6 +1501,50 @@ int flo_model_baseline_change(void)
     }
     printf("pause isolation: %d pairs compared, worst port %d class %d, %ld cells against %ld\n", compared,
            worst_pair / m.classes, worst_pair % m.classes, m.delivered_pair[worst_pair], m.baseline_pair[worst_pair]);
+    return (int)(worst * 1e6);
+}
+
+/* per-flow throughput change against a saved run, for flows that reached a paused pair in neither run */
+void flo_model_save_flow_baseline(void)
+{
+    memcpy(flows.baseline, flows.delivered, sizeof flows.baseline);
+    flows.valid = 1;
+    memset(m.pause_seen, 0, sizeof m.pause_seen);
+}
+
+/* worst change in parts per million over flows with at least min_cells in the saved run, -1 when none */
+int flo_model_flow_change(int min_cells)
+{
+    double worst = 0.0;
+    double sum = 0.0;
+    int worst_flow = NONE;
+    int compared = 0;
+    if (!flows.valid) return -1;
+    for (int s = 0; s < m.ports; s++) {
+        for (int d = 0; d < m.ports; d++) {
+            for (int p = 0; p < m.classes; p++) {
+                int i = flow_index(s, d, p);
+                if (m.pause_seen[d * m.classes + p] || flows.baseline[i] < min_cells) continue;
+                double change = (double)labs(flows.delivered[i] - flows.baseline[i]) / (double)flows.baseline[i];
+                compared++;
+                sum += change;
+                if (worst_flow == NONE || change > worst) {
+                    worst = change;
+                    worst_flow = i;
+                }
+            }
+        }
+    }
+    if (worst_flow == NONE) {
+        fail("flow comparison: no unpaused flow delivered %d cells in the saved run", min_cells);
+        return -1;
+    }
+    int s = worst_flow / (m.ports * m.classes);
+    int d = worst_flow / m.classes % m.ports;
+    printf("flow comparison: %d flows compared, mean change %.3f%%, worst flow src %d dst %d class %d, %ld cells "
+           "against %ld\n",
+           compared, 100.0 * sum / compared, s, d, worst_flow % m.classes, flows.delivered[worst_flow],
+           flows.baseline[worst_flow]);
     return (int)(worst * 1e6);
 }
 

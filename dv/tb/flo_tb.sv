@@ -527,6 +527,8 @@ module flo_tb #(
     ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
     $display("RESULT uniform_throughput load=%.2f delivered=%0d offered=%0d ratio=%.4f limit=0.99",
              load, count(COUNT_DELIVERED, 0), count(COUNT_OFFERED, 0), ratio);
+    $display("RESULT uniform_backlog owed_at_window_end=%0d share_of_offered=%.4f (not gated)",
+             owed(), real'(owed()) / real'(count(COUNT_OFFERED, 0)));
     $display("upstream held back by availability in %.1f%% of port cycles", 100 * blocked_share(
              cycles - warm));
     print_shares();
@@ -561,6 +563,23 @@ module flo_tb #(
              cycles - warm));
     print_shares();
     check(ratio >= 0.92, $sformatf("unbalanced traffic w=%.2f throughput %.4f", w, ratio));
+
+    // at w = 1 every input holds one flow, pinned to one center module at a time
+    if ($test$plusargs("flows") && w == 1.0) begin
+      real worst = 2.0;
+      int  worst_port = 0;
+      for (int g = 0; g < PORTS; g++) begin
+        real rate = real'(count(COUNT_DELIVERED_SRC, g)) / real'(line_slots(cycles - warm));
+        if (rate < worst) begin
+          worst = rate;
+          worst_port = g;
+        end
+      end
+      $display("RESULT unbalanced_flows w=1.00 min_rate=%.4f port=%0d limit=0.99", worst,
+               worst_port);
+      check(worst >= 0.99, $sformatf(
+            "at w=1 the flow of port %0d ran at %.4f of line rate", worst_port, worst));
+    end
     drain();
   endtask
 
@@ -1527,6 +1546,321 @@ module flo_tb #(
     $display("RESULT regs checked");
   endtask
 
+  // full-size acceptance
+
+  // one run of a pause comparison: reset, the same arrivals, pauses only in the second run
+  task automatic pause_run(int run, int pairs, int pause_ports[8], int pause_classes[8], int warm,
+                           input int sources[$], input int targets[$], input int classes[$],
+                           input real loads[$], input bit paced[$]);
+    int start;
+    apply_reset(4);
+    flo_model_restart(seed);
+    start = cycle + 1;
+    foreach (sources[i]) begin
+      if (paced[i])
+        flo_model_add_paced(sources[i], targets[i], classes[i], loads[i], start,
+                            start + warm + cycles);
+      else
+        flo_model_add_flow(sources[i], targets[i], classes[i], loads[i], start,
+                           start + warm + cycles);
+    end
+    set_window(start + warm, start + warm + cycles);
+    if (run == 1)
+      for (int i = 0; i < pairs; i++)
+        tm.add_pause(pause_ports[i], pause_classes[i], start + warm, start + warm + cycles);
+    wait_cycles(warm + cycles + 2);
+    $display("pause_flows: run %0d delivered %.4f of offered, %0d cells owed at the window end",
+             run, real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0)), owed());
+    print_shares();
+    if (run == 0) flo_model_save_flow_baseline();
+    drain();
+  endtask
+
+  // eight paused pairs, every other flow compared flow by flow with the run without pause
+  task automatic test_pause_flows();
+    int warm = 2000;
+    int pairs = 8;
+    int pause_ports[8];
+    int pause_classes[8];
+    int sources[$];
+    int targets[$];
+    int classes[$];
+    real loads[$];
+    bit paced[$];
+    int change;
+    bit hard = $test$plusargs("hard");
+    string placement = hard ? "hard" : "random";
+
+    if (!hard) begin
+      // four flows of 0.15 per input, at offsets that give every output 0.6 as well
+      for (int g = 0; g < PORTS; g++)
+      for (int k = 0; k < 4; k++) begin
+        sources.push_back(g);
+        targets.push_back((g + 1 + k * PORTS / 4) % PORTS);
+        classes.push_back(k % CLASSES);
+        loads.push_back(0.15);
+        paced.push_back(1'b0);
+      end
+      if (pairs > PORTS * CLASSES / 2) pairs = PORTS * CLASSES / 2;
+      for (int i = 0; i < pairs; i++) begin
+        bit repeated;
+        do begin
+          int flow = rng.below(sources.size());
+          pause_ports[i] = targets[flow];
+          pause_classes[i] = classes[flow];
+          repeated = 0;
+          for (int j = 0; j < i; j++)
+          if (pause_ports[j] == pause_ports[i] && pause_classes[j] == pause_classes[i])
+            repeated = 1;
+        end while (repeated);
+      end
+    end else begin
+      // one class paused on the ports of one output module, fed by the inputs of one input
+      // module, which also send flows of that class to the next ports
+      int cls = CLASSES - 1;
+      int first = rng.below(MODULES) * MOD_PORTS;
+      int feeder = rng.below(MODULES) * MOD_PORTS;
+      if (pairs > PORTS / 2) pairs = PORTS / 2;
+      for (int i = 0; i < pairs; i++) begin
+        pause_ports[i]   = (first + i) % PORTS;
+        pause_classes[i] = cls;
+      end
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        int src = feeder + a;
+        for (int i = 0; i < pairs; i++) begin
+          sources.push_back(src);
+          targets.push_back(pause_ports[i]);
+          classes.push_back(cls);
+          loads.push_back(0.01);
+          paced.push_back(1'b0);
+        end
+        sources.push_back(src);
+        targets.push_back((first + pairs + a % (PORTS - pairs)) % PORTS);
+        classes.push_back(cls);
+        loads.push_back(0.98 - 0.01 * pairs);
+        paced.push_back(1'b1);
+      end
+    end
+    for (int i = 0; i < pairs; i++)
+      $display("pause_flows: pair %0d is port %0d class %0d", i, pause_ports[i], pause_classes[i]);
+
+    for (int run = 0; run < 2; run++)
+      pause_run(run, pairs, pause_ports, pause_classes, warm, sources, targets, classes, loads,
+                paced);
+    change = flo_model_flow_change(100);
+    $display("RESULT pause_flows placement=%s pairs=%0d max_change=%.3f%% limit=1%%", placement,
+             pairs, real'(change) / 1e4);
+    check(change >= 0 && change < 10000, $sformatf(
+          "with %0d pairs paused (%s placement) an unpaused flow changed throughput by %.3f%%",
+          pairs,
+          placement,
+          real'(change) / 1e4
+          ));
+  endtask
+
+  // multicast to every port, one member paused in one class for the whole window
+  task automatic test_multicast_member_pause();
+    int  port = rng.below(PORTS);
+    int  paused = CLASSES - 1;
+    int  group = 1 + rng.below(GROUPS - 1);
+    int  warm = 600;
+    real worst_port = 2.0;
+    real members;
+    real others;
+    group_set(group, all_ports());
+    for (int p = 0; p < CLASSES; p++)
+      for (int i = 0; i < 2; i++)
+        flo_model_add_multicast(rng.below(PORTS), group, p, 0.06, cycle, -1);
+    for (int p = 0; p < CLASSES; p++)
+      flo_model_add_flow((port + 1 + p) % PORTS, port, p, 0.05, cycle, -1);
+    flo_model_add_bernoulli(-1, 0.15, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    tm.add_pause(port, paused, cycle + warm, cycle + warm + cycles);
+    set_window(cycle + 2 * warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+
+    // the paused port: every other class, multicast and unicast
+    for (int p = 0; p < CLASSES; p++) begin
+      int pair = port * CLASSES + p;
+      real multicast = real'(count(
+          COUNT_DELIVERED_MC_PAIR, pair
+      )) / real'(count(
+          COUNT_OFFERED_MC_PAIR, pair
+      ));
+      real unicast = real'(count(
+          COUNT_DELIVERED_PAIR, pair
+      )) / real'(count(
+          COUNT_OFFERED_PAIR, pair
+      ));
+      $display("RESULT multicast_member_pause port=%0d class=%0d%s multicast=%.4f unicast=%.4f",
+               port, p, p == paused ? " (paused, not gated)" : "", multicast, unicast);
+      if (p != paused) begin
+        if (multicast < worst_port) worst_port = multicast;
+        if (unicast < worst_port) worst_port = unicast;
+      end
+    end
+    members = 2.0;
+    for (int p = 0; p < CLASSES; p++)
+      if (p != paused && multicast_ratio(port, p) < members) members = multicast_ratio(port, p);
+    others = unicast_ratio(port, paused);
+    $display(
+        "RESULT multicast_member_pause paused_port_other_classes=%.4f other_members=%.4f unicast_other_pairs=%.4f limit=0.97",
+        worst_port, members, others);
+    $display("RESULT multicast_member_pause paused_class_other_members=%.4f (not gated, may stall)",
+             multicast_ratio(port, paused));
+    check(worst_port >= 0.97, $sformatf(
+          "port %0d with class %0d paused got %.4f of its other classes' offered cells",
+          port,
+          paused,
+          worst_port
+          ));
+    check(members >= 0.97, $sformatf(
+          "multicast of unpaused classes reached the other members at %.4f", members));
+    check(others >= 0.97, $sformatf("unicast to unpaused pairs got %.4f of offered", others));
+
+    // after the pause every copy arrives once
+    wait_cycles(500);
+    drain_within(5000);
+    $display("RESULT multicast_member_pause copies=%0d", count(COUNT_MC_COPIES, 0));
+  endtask
+
+  // every input at line rate, a center module fenced, delivered rate in 500-cycle steps
+  task automatic test_fence_line_rate();
+    int center = rng.below(CENTERS);
+    real capacity = real'(CENTERS - 1) / real'(MOD_PORTS);
+    int steps = 8;
+    longint marks[9];
+    int waited = 0;
+    real gated;
+    if (capacity > 1.0) capacity = 1.0;
+    flo_model_add_bernoulli(-1, 1.0, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    wait_cycles(cycles);
+    fork
+      for (int k = 0; k <= steps; k++) begin
+        marks[k] = count(COUNT_DELIVERED_TOTAL, 0);
+        if (k < steps) wait_cycles(500);
+      end
+      begin
+        wait_cycles(1000);
+        apb_write(REG_FENCE_REQ, 32'h1 << center);
+        wait_fenced(center, waited);
+      end
+    join
+    for (int k = 0; k < steps; k++)
+      $display(
+          "fence_line_rate: cycles %0d to %0d from the request, rate %.4f",
+          500 * k - 1000,
+          500 * k - 500,
+          real'(marks[k+1] - marks[k]) / real'(line_slots(
+              500
+          ) * PORTS)
+      );
+    gated = real'(marks[6] - marks[4]) / real'(line_slots(1000) * PORTS);
+    $display("RESULT fence_line_rate center=%0d drain_cycles=%0d rate_1000_to_2000=%.4f limit=%.4f",
+             center, waited, gated, capacity);
+    check(gated >= capacity, $sformatf(
+          "with center module %0d fenced, %.4f of line rate delivered 1,000 to 2,000 cycles after the request",
+          center,
+          gated
+          ));
+    apb_write(REG_FENCE_REQ, 32'h0);
+    wait_cycles(500);
+    drain_within(5000);
+  endtask
+
+  // a line-rate flow while each center module is fenced in turn, so one fence takes its module
+  task automatic test_fence_flow();
+    int src = rng.below(PORTS);
+    int dst = rng.below(PORTS);
+    int cls = rng.below(CLASSES);
+    int pair = dst * CLASSES + cls;
+    int longest = 0;
+    int longest_center = 0;
+    longint sent;
+    int start;
+    flo_model_add_flow(src, dst, cls, 1.0, cycle, -1);
+    wait_cycles(500);
+    start = cycle;
+    sent  = count(COUNT_CELLS_OUT, pair);
+    for (int k = 0; k < CENTERS; k++) begin
+      int waited;
+      longint earlier;
+      apb_write(REG_FENCE_REQ, 32'h1 << k);
+      wait_fenced(k, waited);
+      if (waited > longest) begin
+        longest = waited;
+        longest_center = k;
+      end
+      earlier = count(COUNT_CELLS_OUT, pair);
+      wait_cycles(300);
+      check(count(COUNT_CELLS_OUT, pair) > earlier, $sformatf(
+            "flow %0d to %0d class %0d stopped while center module %0d was fenced", src, dst, cls, k
+            ));
+      apb_write(REG_FENCE_REQ, 32'h0);
+      wait_cycles(100);
+    end
+    $display(
+        "RESULT fence_flow src=%0d dst=%0d class=%0d rate=%.4f longest_drain=%0d center=%0d (rate not gated)",
+        src, dst, cls, real'(count(COUNT_CELLS_OUT, pair) - sent) / real'(line_slots(cycle - start
+        )), longest, longest_center);
+    drain_within(5000);
+  endtask
+
+  // reset under line-rate traffic, then a beat on every input and an apb access in the first
+  // cycle after it
+  task automatic test_reset_all_ports();
+    logic [31:0] raw;
+    for (int i = 0; i < 2; i++) begin
+      logic [31:0] data;
+      logic slverr;
+      logic [PORTS-1:0] first_valid;
+      logic [PORTS-1:0] first_ready;
+      logic first_setup;
+      flo_model_add_bernoulli(-1, 1.0, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      wait_cycles(cycles / 2 + rng.below(16));
+      @(posedge clk);
+      rst_request = 1'b1;
+      repeat (1 + rng.below(4)) @(posedge clk);
+      rst_request = 1'b0;
+      // the driver drops reset at the next negedge, which starts the first cycle after it
+      for (int g = 0; g < PORTS; g++)
+      flo_model_inject_special(g, rng.below(PORTS), rng.below(CLASSES), KIND_FORCED);
+      fork
+        begin
+          @(posedge clk);
+          first_valid = s_axis_tvalid;
+          first_ready = s_axis_tready;
+          first_setup = s_apb_psel && !s_apb_penable;
+        end
+        if (i == 0) apb_access(1'b0, REG_ID, 32'h0, 4'h0, data, slverr);
+        else apb_access(1'b1, REG_INT_ENABLE, 32'h5, 4'hF, data, slverr);
+      join
+      check(
+          &first_valid, $sformatf(
+          "reset %0d: inputs 0x%0h offered no beat in the first cycle after reset", i, ~first_valid
+          ));
+      check(first_ready == '0, $sformatf(
+            "reset %0d: s_axis_tready 0x%0h in the first cycle after reset", i, first_ready));
+      check(first_setup, $sformatf("reset %0d: the apb setup phase missed the first cycle", i));
+      check(slverr === 1'b0, $sformatf("reset %0d: apb access answered pslverr", i));
+      if (i == 0)
+        check(data === ID_VALUE, $sformatf(
+              "ID read in the first cycle after reset gave 0x%08h", data));
+      else
+        expect_reg(REG_INT_ENABLE, 32'hFF, 32'h5,
+                   "INT_ENABLE written in the first cycle after reset");
+      wait_cycles(cycles / 2);
+      apb_read(REG_INT_RAW, raw);
+      check(raw[INT_ROOM_DROP] === 1'b0, $sformatf("reset %0d: a cell was dropped for no room", i));
+      check(raw[INT_HDR_ERR] === 1'b0, $sformatf("reset %0d: a header error was logged", i));
+      flo_model_stop();
+      flo_model_clear_traffic();
+      while (owed() != 0) @(posedge clk);
+    end
+    $display("RESULT reset_all_ports resets=2 lost_in_reset=%0d framing=%0d", count(
+             COUNT_LOST_RESET, 0), count(COUNT_FRAME_ERR, -1));
+    drain();
+  endtask
+
   initial begin
     int lag;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
@@ -1578,6 +1912,11 @@ module flo_tb #(
       "flush": test_flush();
       "flush_pause": test_flush_pause();
       "flush_hold": test_flush_hold();
+      "pause_flows": test_pause_flows();
+      "multicast_member_pause": test_multicast_member_pause();
+      "fence_line_rate": test_fence_line_rate();
+      "fence_flow": test_fence_flow();
+      "reset_all_ports": test_reset_all_ports();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish_test();

@@ -142,6 +142,16 @@ package flo_tb_pkg;
   import "DPI-C" function void flo_model_finish();
   import "DPI-C" function void flo_model_report();
   import "DPI-C" function string flo_model_first_error();
+  import "DPI-C" function void flo_model_add_paced(
+    input int  src,
+    input int  dst,
+    input int  cls,
+    input real load,
+    input int  start,
+    input int  stop
+  );
+  import "DPI-C" function void flo_model_save_flow_baseline();
+  import "DPI-C" function int flo_model_flow_change(input int min_cells);
 
   // small generator, so runs repeat in every simulator
   class flo_random;
