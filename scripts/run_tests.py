@@ -129,15 +129,24 @@ def run(test, build):
     log = os.path.join(folder, "sim.log")
     words = command(test, build)
     start = time.time()
-    try:
-        with open(log, "w") as out:
-            out.write(" ".join(shlex.quote(w) for w in words) + "\n")
-            out.flush()
-            proc = subprocess.run(words, stdout=out, stderr=subprocess.STDOUT, timeout=TIMEOUT_S)
-        code = proc.returncode
-    except subprocess.TimeoutExpired:
-        code = "timeout"
+    with open(log, "w") as out:
+        out.write(" ".join(shlex.quote(w) for w in words) + "\n")
+        out.flush()
+        proc = subprocess.Popen(words, stdout=out, stderr=subprocess.STDOUT)
+        # wait4 rather than wait, for the peak memory of this test alone
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                code = os.waitstatus_to_exitcode(status)
+                break
+            if time.time() - start > TIMEOUT_S:
+                proc.kill()
+                pid, status, usage = os.wait4(proc.pid, 0)
+                code = "timeout"
+                break
+            time.sleep(0.5)
     seconds = time.time() - start
+    peak_gb = usage.ru_maxrss / 2**20
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = code == 0 and passed_in(text, test["name"], test["top"])
@@ -147,7 +156,7 @@ def run(test, build):
         body = text.split("\n", 1)[1] if "\n" in text else ""
         failures = re.findall(r"^FAIL .*$", body, re.M) or re.findall(r"^.*[Ee]rror.*$", body, re.M)
         reason = failures[0][:200] if failures else f"exit {code}, no PASS line"
-    return test["name"], bool(passed), reason, results, seconds, log
+    return test["name"], bool(passed), reason, results, seconds, peak_gb, log
 
 
 def main():
@@ -175,9 +184,10 @@ def main():
     failed, known_failed, passed = [], [], []
 
     def report(outcome):
-        name, ok, reason, results, seconds, log = outcome
+        name, ok, reason, results, seconds, peak_gb, log = outcome
         status = "pass" if ok else ("known" if name in known else "FAIL")
-        print(f"{status:5} {name} ({seconds:.0f} s)" + ("" if ok else f": {reason}"), flush=True)
+        usage = f"{seconds:.0f} s, {peak_gb:.1f} GB"
+        print(f"{status:5} {name} ({usage})" + ("" if ok else f": {reason}"), flush=True)
         for line in results:
             print(f"      {line}")
         if ok:
