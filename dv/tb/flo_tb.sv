@@ -1572,6 +1572,13 @@ module flo_tb #(
     $display("pause_flows: run %0d delivered %.4f of offered, %0d cells owed at the window end",
              run, real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0)), owed());
     print_shares();
+    if (run == 1) begin
+      string closed = "";
+      for (int i = 0; i < PAIRS; i++)
+      if (avail_pool[i] === 1'b0)
+        closed = {closed, $sformatf(" %0d.%0d", i / CLASSES, i % CLASSES)};
+      $display("pause_flows: pool shares closed at the end of the pause (input.class):%s", closed);
+    end
     if (run == 0) flo_model_save_flow_baseline();
     drain();
   endtask
