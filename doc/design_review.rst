@@ -41,16 +41,17 @@ now in the design or the reason for none, and the test or run that covers it.
      - Free queues are placed least-loaded CM first. A queue backlogged on a
        shared link while another link of its IM is idle is held until its
        count is 0 and then placed again.
-     - top-level tests ``unbalanced.*`` (fail, listed as known issues) and
-       ``single_flow``; dispatcher unit test ``hold_rule``
+     - top-level tests ``unbalanced.*.c444`` and ``single_flow``; dispatcher
+       unit test ``hold_rule``
    * - R4
      - m allocators in series in one slot, each masking, picking a class and
        doing a round robin, take about 3.1 ns at m = 8 against a 2.604 ns clock.
      - serious
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
-       so a wavefront step is a first-free-bank pick.
-     - synthesis of ``flo_im_disp`` at m = 8 and m = 16, which still misses
-       the clock (known issue); the zero-load latency test
+       so a wavefront step is a first-free-bank pick. The class-0 pass runs
+       on the requests as read, and the correction only confirms its grants.
+     - synthesis of ``flo_im_disp`` at m = 8 and m = 16 (not yet run on the
+       current pipeline, known issue); the zero-load latency test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier
        allocator with no class-0 work takes a bulk queue from the same bank.
@@ -146,8 +147,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - A pinned queue that stays backlogged without credit at its CM while
        another CM has credit is held, and its old CM is avoided at the next
        placement.
-     - dispatcher unit test ``stalled_link_moves`` (passes at m = 4, misses
-       its bound at m = 8)
+     - dispatcher unit test ``stalled_link_moves`` at m = 4, 8 and 16
    * - S4
      - A paused pair takes a whole class share of an IM bank, because
        ``LOC_CAP`` equalled ``CLASS_CAP``, and throttles other flows of its
@@ -164,12 +164,13 @@ now in the design or the reason for none, and the test or run that covers it.
        the five-cycle allocation. Synthesis still misses the clock in the
        stage that runs the class-0 pass.
      - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
-       (misses by 52 ps at m = 8, known issue)
+       (missed by 52 ps at m = 8 before the correction left the class-0
+       pass, not yet run since, known issue)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
      - serious
      - A free queue that has waited 64 slots takes its least-loaded link
        ahead of pinned queues of its class.
-     - dispatcher unit test ``free_beside_pinned`` (the wait does not yet
-       build up in that test)
+     - dispatcher unit test ``free_beside_pinned`` at m = 4, 8 and 16, with
+       both pinned queues of the bank backlogged, one on each link

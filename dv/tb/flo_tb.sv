@@ -1868,6 +1868,8 @@ module flo_tb #(
     drain();
   endtask
 
+  `include "flo_tb_mut.svh"
+
   initial begin
     int lag;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
@@ -1924,6 +1926,8 @@ module flo_tb #(
       "fence_line_rate": test_fence_line_rate();
       "fence_flow": test_fence_flow();
       "reset_all_ports": test_reset_all_ports();
+      "reset_quiet": test_reset_quiet();
+      "multicast_reserve": test_multicast_reserve();
       default: check(0, {"unknown test ", test_name});
     endcase
     finish_test();
