@@ -687,6 +687,7 @@ module flo_tb #(
         real'(count(COUNT_OFFERED_PAIR, other_port * CLASSES + cls));
     $display("RESULT pool_cap_pause location_bit=%0b other_flow_ratio=%.4f limit=0.99",
              avail_uc[(src*PORTS+paused_port)*CLASSES+cls], rate);
+    check(rate >= 0.99, $sformatf("the other flow of the paused class ran at %.4f of offered", rate));
     check(avail_uc[(src*PORTS+paused_port)*CLASSES+cls] === 1'b0,
           "the paused location still advertises room after a long pause");
     apb_read(REG_INT_RAW, raw);
