@@ -51,8 +51,8 @@ now in the design or the reason for none, and the test or run that covers it.
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
        so a wavefront step is a first-free-bank pick. The class-0 pass runs
        on the requests as read, and the correction only confirms its grants.
-     - synthesis of ``flo_im_disp`` at m = 8 and m = 16 (not yet run on the
-       current pipeline, known issue); the zero-load latency test
+     - synthesis of ``flo_im_disp``, which misses by 70 ps at m = 8 and has
+       not been run at m = 16 (known issue); the zero-load latency test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier
        allocator with no class-0 work takes a bulk queue from the same bank.
@@ -66,15 +66,16 @@ now in the design or the reason for none, and the test or run that covers it.
      - Control fields carry their own SECDED, are corrected on arrival and kept
        in control state. Routing, credits and returns use only that state. A
        double error in arriving control fields is fatal.
-     - unit tests ``im_buf``, ``cm`` and ``om`` (control-word errors); no
-       top-level injection test yet
+     - unit tests ``im_buf``, ``cm`` and ``om`` (control-word errors);
+       top-level tests ``ecc_control`` and ``ecc_auto_fence``
    * - R7
      - A poisoned cell fails its check again at every later stage and is
        counted up to three times, and auto-fence can fence a healthy CM.
      - serious
      - Only the stage that sets poison counts the error and reports it.
      - unit tests ``im_buf``, ``cm`` and ``om`` (cells arriving poisoned are
-       not counted again); no top-level test yet
+       not counted again); top-level test ``ecc_double``, in which one cell
+       hit in the IM bank and again in the CM bank is counted once
    * - R8
      - A fence request reaches an IM one slot after a grant to that CM. The
        fence is declared while the cell is on the link.
@@ -156,7 +157,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - IM ``LOC_CAP`` defaults to 16, a loop's worth, leaving most of the
        64-cell share to other locations.
-     - top-level test ``pause_at_pool_cap``
+     - top-level tests ``pool_cap_pause`` (the other flow gets 0.973 of
+       offered against 0.99) and ``pause_flows.hard.c444`` (a 66% change
+       against 1%), both known issues, so the fix is not sufficient
    * - S5
      - Two passes of m serial steps each need 8 cycles at m/4 steps per cycle,
        which would lengthen the IM-CM credit loop past its 10 credits.
@@ -165,8 +168,7 @@ now in the design or the reason for none, and the test or run that covers it.
        the five-cycle allocation. Synthesis still misses the clock in the
        stage that runs the class-0 pass.
      - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
-       (missed by 52 ps at m = 8 before the correction left the class-0
-       pass, not yet run since, known issue)
+       (misses by 70 ps at m = 8, known issue)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
