@@ -1870,7 +1870,10 @@ module flo_tb #(
   endtask
 
   `include "flo_tb_mut.svh"
+  // the ecc tests reach into the rtl hierarchy, which a netlist does not keep
+`ifndef FLO_NETLIST
   `include "flo_tb_ecc.svh"
+`endif
 
   initial begin
     int lag;
@@ -1895,12 +1898,14 @@ module flo_tb #(
     apply_reset(4);
 
     case (test_name)
+`ifndef FLO_NETLIST
       "ecc_single": test_ecc_single();
       "ecc_double": test_ecc_double();
       "ecc_multicast": test_ecc_multicast();
       "ecc_control": test_ecc_control();
       "ecc_same_cycle": test_ecc_same_cycle();
       "ecc_auto_fence": test_ecc_auto_fence();
+`endif
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();
       "uniform": test_uniform();
