@@ -218,7 +218,8 @@ gate-test: $(BUILD)/synth/$(GATE_NAME)/flo_top.v
 	@header='$(subst |, ,$(subst $(SPACE),$(COMMA)|,$(foreach param,$(GATE_HEADER),parameter|$(param))))'; \
 	    sed -E "0,/^module flo_top *\(/s//module flo_top #($$header) (/" $(BUILD)/synth/$(GATE_NAME)/flo_top.v > $(GATE_DIR)/flo_top.v
 	@grep -q '^module flo_top #(' $(GATE_DIR)/flo_top.v || { echo "gate-test: no flo_top header in the netlist"; exit 1; }
-	@{ echo "+incdir+$(CURDIR)/$(INCDIR)"; echo "$(abspath $(GATE_DIR))/flo_top.v"; \
+	@{ echo "+incdir+$(CURDIR)/$(INCDIR)"; echo "+incdir+$(CURDIR)/dv/tb"; echo "+define+FLO_NETLIST"; \
+	   echo "$(abspath $(GATE_DIR))/flo_top.v"; \
 	   for model in $(GATE_CELLS) $(addprefix $(CURDIR)/rtl/common/,$(addsuffix .v,$(FLO_MACROS))) \
 	       $(addprefix $(CURDIR)/,dv/tb/flo_tb_pkg.sv dv/bind/flo_top_chk.sv dv/tb/flo_tb.sv); do echo $$model; done; } \
 	    > $(GATE_DIR)/gate.f
