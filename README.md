@@ -38,15 +38,19 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
 - Class 0 at strict priority in every stage, DWRR among the other classes at
   the egress, per-(port, class) pause.
 - (72,64) SECDED on every data word and on the control words beside each
-  cell; poisoned cells are dropped at the egress with their credits intact.
-- Center-module fence, port flush, multicast group table with hitless commit,
-  per-(port, class) counters and latency histograms, APB4 registers and a C
-  register header (`sw/flo_regs.h`).
+  cell. Poisoned cells are dropped at the egress with their credits intact,
+  and every single and double error report is counted.
+- Center-module fence, automatic fence of a center module after a fatal
+  error attributed to it (`CTRL.AUTO_FENCE`), port flush, multicast group
+  table with hitless commit, per-(port, class) counters and latency
+  histograms, APB4 registers and a C register header (`sw/flo_regs.h`).
 
 The design manual is `doc/architecture.rst`, the interface specification
 `doc/interface.rst`, the review findings with their tests
-`doc/design_review.rst`, and the formal proofs `doc/formal.rst`. The team's
-own EDA tools and their commands are described in `tools/README.rst`.
+`doc/design_review.rst`, and the formal proofs `doc/formal.rst`. The tests are
+described in `dv/tests/README.rst` and the mutants in `dv/mutants/README.rst`.
+The team's own EDA tools and their commands are described in
+`tools/README.rst`.
 
 ## Build and test
 
@@ -55,91 +59,144 @@ targets:
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the top level (see the known issues for the sizes) |
-| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator |
+| `make lint` | Verilator `-Wall` at C(4,4,4) with two classes, and slang at C(8,8,8) and C(4,4,4) |
+| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, two of them at C(8,8,8), each of those alone |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
-| `make coverage` | line and branch coverage of selected top-level tests in Verilator, at reduced sizes (`dv/tests/README.rst`) |
-| `make formal` | SymbiYosys proofs of the credit, one-CM, order and service invariants at C(2,2,2) with two classes (`doc/formal.rst`) |
-| `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/mutants.tsv`) |
+| `make coverage` | line and branch coverage of selected top-level tests in Verilator at C(2,2,2) and C(2,4,2) with two classes, merged (`dv/tests/README.rst`) |
+| `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
+| `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/README.rst`) |
 
-Outside CI: `make test-long` (full-size acceptance runs), `make model`
-(Murphi models, needs rumur), `make synth SYN_TOP=unit`, `make synth-units`,
-`make pnr` and `make equiv`.
+Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
+alone), `make model` (Murphi models, needs rumur), `make synth SYN_TOP=unit`,
+`make synth-units`, `make synth` (the whole design in two levels),
+`make pnr`, `make equiv` and `make gate-test` (a top-level test on the
+synthesized netlist at C(2,2,2)).
 
 ## Measured results
 
-Each figure names the target that measured it.
+Each figure names the target that measured it. A target with a test name in
+parentheses ran that line of its list.
+
+### Acceptance at the default size, C(8,8,8) with four classes
+
+| Use case and test | Result | Target | Measured by |
+|---|---|---|---|
+| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | not run | at most 96 | `make test-long` (`class0_latency`) |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change | not run at this size | below 1% | `make test-long` (`pause_flows`, `pause_flows.hard`) |
+| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | `make test-long` (`uniform.long`) |
+| 3. unbalanced traffic, w = 0 to 1 | not run at this size | 0.92 | `make test-long` (`unbalanced.w*`) |
+| 4. multicast to all 64 ports, one member paused | not run at this size | | `make test-long` (`multicast_member_pause`) |
+| 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | not run at this size | 7/8 of line rate | `make test-long` (`fence_line_rate`) |
+| reset under full traffic, a beat on every input in the first cycle after it | not run at this size | | `make test-long` (`reset_all_ports`) |
+
+A C(8,8,8) run needs about 16 GB in the simulator and about 18 ms a cycle
+under load (`dv/tests/README.rst` has each run's time and memory).
+
+### Reduced sizes
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| zero-load class-0 latency, C(8,8,8) | 25 cycles | 32 | `zero_load_latency` at full size, run by hand with the `test` runner |
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
-| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 43 cycles | 96 | `make test` (`class0_latency.short`) |
+| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 35 cycles | 96 | `make test` (`class0_latency.short`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
 | pause isolation, C(4,4,4), 2 classes | 0.18% change | below 1% | `make test` (`pause_isolation.short`) |
-| uniform load 0.95, m = 2n | 0.996 to 1.00 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
-| uniform load 0.95, m = n, short runs | 0.982 to 0.988 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), misses listed below |
-| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1 | 0.967, 0.962, 0.956, 0.953, 0.975 | 0.92 | `make test` (`unbalanced.*.c444`) |
-| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.955 to 0.977 | 0.92 | the seeds and lengths of `unbalanced.*.c444.long`, run by hand in the simulator |
+| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.50% worst flow change | below 1% | `make test-long` (`pause_flows.c444`), on the dispatcher before its last change |
+| pause isolation, hard placement, C(4,4,4) | 66% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`), listed below |
+| uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
+| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.978 to 0.985 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), listed below |
+| uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.959, 0.958, 0.951, 0.954, 0.976 | 0.92 | `make test` (`unbalanced.*.c444`) |
+| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.982, 0.978, 0.959, 0.956, 0.978, slowest flow at w = 1 0.974 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`) |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
-| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.994 of offered delivered | | `make test` (`fence`) |
+| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.971 of offered delivered | 0.97 | `make test` (`fence`) |
+| fence at line rate, C(4,4,4) and C(2,2,2) | 0.746 and 0.497 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
-| pin, credit, return and fence messages | no error, 680,763 states, 25 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline | no error, 810,083 states, 125 s | | `make model` (`disp_pipeline.m`) |
-| one-line RTL faults (mutants), 15 in control logic and 15 in data | 24 killed, 6 proved equivalent, none waived | 30 rows, at most 2 waived | `make mutants` (`dv/mutants/README.rst`) |
+| single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
+| errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
+| control double error on a link of a center module, `AUTO_FENCE` set and clear | fenced or only reported, as specified | | `make test` (`ecc_auto_fence`) |
+
+### Checks
+
+| Figure | Result | Target | Measured by |
+|---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines, 95.0% of branches, 29 of 32 cover points | 90% | `make coverage` |
-| formal proofs at C(2,2,2), two classes | 7 jobs pass, 2 of them bounded at 10 and 12 cycles, 2 min 14 s in all | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes | 7 properties pass, 2 of them bounded at 10 and 12 cycles | | `make formal` (`doc/formal.rst`) |
+| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 6 proved equivalent, 1 open, none waived | 30 rows, at most 2 waived | `make mutants` |
+| pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
+| dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
+
+### Synthesis
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
-384 MHz, each unit alone at default size, from `make synth-units`
-(`make synth SYN_TOP=flo_im_disp` for the dispatcher's latest figure). Slack is
-the synthesis estimate of the layout. Area includes the RAM macros.
+384 MHz, each unit alone at default size. Slack is the synthesis estimate of
+the layout. Area includes the RAM macros. Rows marked earlier RTL were
+synthesized before the round-robin picker, the SECDED decoder, the IM queue
+tables and the ECC statistics were restructured.
 
-| Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) |
-|---|---|---|---|---|---|
-| flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 |
-| flo_im_buf | 14 | 494,551 | 74,203 | 288 | 499,035 |
-| flo_im_disp | -52 | 889,624 | 77,477 | 0 | 101,410 |
-| flo_im_disp, m = 16 (before the second attempt) | -1,016 | 1,545,812 | 98,542 | 0 | 173,325 |
-| flo_cm | 77 | 945,241 | 190,374 | 320 | 1,009,794 |
-| flo_om | 0 | 308,536 | 55,108 | 320 | 528,287 |
-| flo_egress | 1 | 84,825 | 25,601 | 0 | 13,206 |
-| flo_credit | 1,593 | 10,690 | 2,304 | 0 | 1,226 |
-| flo_fence | 862 | 326 | 56 | 0 | 39 |
-| flo_stats | 22 | 309,571 | 65,248 | 0 | 45,534 |
-| flo_regs | 12 | 2,509 | 571 | 0 | 344 |
-
-Layout with `make pnr`, one unit at a time from `syn/config.mk` at the WC and
-BC corners, and equivalence of the routed netlist with `make equiv`:
-
-| Unit | Size | Cells | Setup (ps) | Hold (ps) | Router DRC | Equivalence |
+| Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
-| flo_egress | C(4,4,4), 2 classes | 56,179 | +364.9 | +16.4 | 0 | proved |
-| flo_regs | default | 3,736 | +276.4 | +15.3 | 0 | proved |
-| flo_ingress | C(4,4,4), 2 classes | 75,356 | +755.1 | +20.6 | 0 | proved |
-| flo_im_buf | C(4,4,4), 2 classes | 227,458 | +175.4 | -323.4 | 0 | not run |
+| flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth SYN_TOP=flo_ingress`, earlier RTL |
+| flo_im_buf | 14 | 494,551 | 74,203 | 288 | 499,035 | `make synth SYN_TOP=flo_im_buf`, earlier RTL |
+| flo_im_disp | -70 | 912,353 | 77,733 | 0 | 103,973 | `make synth SYN_TOP=flo_im_disp` |
+| flo_cm | 77 | 945,241 | 190,374 | 320 | 1,009,794 | `make synth-units`, earlier RTL |
+| flo_om | 4 | 308,511 | 55,116 | 320 | 528,326 | `make synth SYN_TOP=flo_om` |
+| flo_egress | 1 | 84,825 | 25,601 | 0 | 13,206 | `make synth SYN_TOP=flo_egress`, earlier RTL |
+| flo_credit | 1,593 | 10,690 | 2,304 | 0 | 1,226 | `make synth-units`, earlier RTL |
+| flo_fence | 862 | 326 | 56 | 0 | 39 | `make synth SYN_TOP=flo_fence`, before the automatic fence |
+| flo_stats | 22 | 309,571 | 65,248 | 0 | 45,534 | `make synth-units`, before the ECC counting change |
+| flo_regs | 12 | 2,509 | 571 | 0 | 344 | `make synth-units`, before `FENCE_AUTO` |
+| flo_top at C(2,2,2), two classes | 12 | 332,013 | 62,709 | 168 | 249,672 | `make gate-test` |
+
+### Layout
+
+Layout with `make pnr`, one unit at a time at C(4,4,4) with two classes from
+`syn/config.mk` and `syn/flo.sdc`, at the WC and BC corners, and equivalence
+of the routed netlist with `make equiv`. Router DRC and antenna counts were 0
+in every run that finished.
+
+| Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Result | Equivalence |
+|---|---|---|---|---|---|
+| flo_credit | 4,688 | 1,555.1 / 1,578.6 | 38.2 / 14.6 | pass | proved |
+| flo_fence | 389 | 881.0 / 937.9 | 67.6 / 18.8 | pass | proved |
+| flo_stats | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
+| flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | no answer in 1,800 s |
+| flo_egress | 56,179 | 364.9 | 16.4 | pass (earlier constraints) | proved |
+| flo_regs (default size) | 3,736 | 276.4 | 15.3 | pass (earlier constraints) | proved |
+| flo_ingress | 75,356 | 755.1 | 20.6 | pass (earlier constraints) | proved |
+| flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | no answer in 1,800 s |
+| flo_om | 707,438 | 260.6 / 971.1 | -459.2 / -184.0 | fails hold | not run |
+| flo_cm | | | | no result, killed for memory in detailed routing | not run |
+
+Earlier constraints means before reset was timed from clock tree synthesis on
+and the clock pin was placed at the middle of the left edge.
 
 ## Known issues
 
-Work may land with these. A release has none of them.
+Work may land with these. A release has none of them. Failing and unrun tests
+are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| Uniform load 0.95 delivered below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep from 0.51 to 0.96), 0.987 at C(2,2,2), 0.988 at C(4,4,4) with two classes, 0.982 with the scheduler at lag 0. Class 3 builds a backlog in the measuring window. Over 8,000 to 20,000 cycles they deliver 0.986 at C(2,2,2) and 0.999 to 1.000 at C(4,4,4) (runs by hand). |
-| Full-size acceptance runs not in any list that CI runs | The C(8,8,8) simulation peaks at about 17.5 GB, so it cannot run beside other jobs. `zero_load_latency` at full size passed by hand (25 cycles). The 100,000-cycle class-0 bound, the pause-isolation run with eight pairs and the C(8,8,8) unbalanced sweep have not been run (`make test-long`). |
-| `flo_im_disp` misses 384 MHz | -52 ps at m = 8 after a second attempt that took the rank search off the path into the class-0 pass (`make synth SYN_TOP=flo_im_disp`), from -400 ps at the first. At m = 16 the first build missed by -1,016 ps, and the second has not been synthesized at m = 16. |
-| `flo_im_buf` fails hold in layout | -323 ps at C(4,4,4), at inputs that drive macro data pins through a deep clock tree (`make pnr`). |
-| Layout not run for most units | `flo_cm`, `flo_om`, `flo_im_disp`, `flo_credit`, `flo_fence`, `flo_stats` and the top level have not been placed and routed. Reset is not timed (false path). |
-| Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint on this machine, where its queue, credit, match and candidate blocks alone take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader do check the full size. |
-| Coverage runs at reduced sizes only | `make coverage` merges runs at C(2,2,2) and C(2,4,2) with two classes. C(4,4,4) is left out to keep the target near ten minutes on two cores, and the full size does not fit a Verilator build. |
-| Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
-| ECC counters can undercount | Two stages that report an error for the same source port in one cycle are merged into one count. |
-| Fencing on an uncorrectable error | `CTRL.AUTO_FENCE` is stored but has no effect. |
-| ECC injection at the top level | Control-word and data errors are tested in the unit tests only. |
-| Dispatcher placement rules are only partly shown | `stalled_link_moves` misses its bound at m = 8, and `free_beside_pinned` does not build up the wait it is meant to bound. The dispatcher unit test runs with `HOLD_SLOTS` 8 and `URGENT_SLOTS` 16, not the defaults of 5 and 64. The cycle model of the dispatcher picks a waiting queue's link after the correction, where the RTL now picks it before. |
-| Many paused pairs of one class at one input | With `IM_LOC_CAP` at 16, four or more paused pairs of one class at one input can hold the whole 64-cell class share of that bank, and other flows of that class from that input then run on their reserved cells. One paused pair beside a line-rate flow is tested (`pool_cap_pause`). |
-| Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states; only the other classes keep their rate (`multicast_pause`). |
-| Mutant proofs are of modules at C(2,2,2) | Six mutants are proved equivalent rather than killed (`dv/mutants/equivalent.txt`). Four of the proofs hold an output at 0 while its valid bit is low, so they rely on the reader of that output, which is named in the file. The dispatcher has no rows in the table yet. |
-| Synthesis reader warnings | warnings of reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
+| Most full-size acceptance runs have not run | A C(8,8,8) run needs about 16 GB alone in the simulator, and the machine was shared until the end of the work. The 100,000-cycle class-0 bound, pause isolation with eight pairs, the unbalanced sweep, multicast with a paused member, the fence at line rate and reset under traffic at C(8,8,8) have not run (`make test-long`). |
+| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
+| An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
+| Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
+| `flo_im_disp` misses 384 MHz | -70 ps at m = 8 after a third attempt that runs the class-0 pass beside the correction (`make synth SYN_TOP=flo_im_disp`), worst path from the `cm_loc_cap` input to a free-queue register of the candidate stage. The best figure is -52 ps, from the second attempt. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
+| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs. The whole design at C(8,8,8) has not been synthesized (`make synth`). |
+| `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
+| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints. |
+| Equivalence of the routed flo_im_disp and flo_im_buf | no answer within 1,800 s. |
+| Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint, where its queue, credit, match and candidate blocks take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
+| Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. The ECC cover points are not hit, because the coverage runs do not include the ECC tests. |
+| Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
+| Uniform load 0.95 below 0.99 in short runs when m = n | 0.985 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.978 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.985 at lag 0. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
+| Paused pairs can take a whole class share of an IM bank | With the fixed `IM_LOC_CAP` of 16, eight paused pairs of one class fed from one input module close that class's share, and other flows of the class from those inputs lose up to 66% (`pause_flows.hard.c444`). `pool_cap_pause` gives the other flow 0.973 of offered against 0.99. A CM crosspoint bank can be closed the same way (S12). A threshold that shrinks with the free share cut the loss to 20% but was not adopted (S11). |
+| A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
+| A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
+| Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
+| Mutant M40 | survives its test. It changes the default of a loop variable that the loop sets for every link, so it is believed equivalent, but this is not proved. Six other rows are proved equivalent on modules at C(2,2,2). Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
+| The netlist test was not re-run after the ECC tests joined the testbench | The testbench now leaves them out of a netlist build. |
+| Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
