@@ -119,39 +119,52 @@ module flo_ecc_tap #(
 
 endmodule
 
-module flo_ecc_flip #(
-    parameter int KIND = 1
-) ();
+// one flipper per macro kind, so that a build without the macro never resolves its name
+module flo_ecc_flip_64x256 ();
 
   string me;
 
   initial me = $sformatf("%m");
 
-  if (KIND == 1) begin : g_64x256
-    always @(flo_tb.ecc_flip_event)
-      foreach (flo_tb.ecc_flip_path[i])
-        if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
-          fakeram7_64x256.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
-          flo_tb.ecc_flip_done[i] = 1'b1;
-          flo_tb.ecc_flips_done++;
-        end
-  end else if (KIND == 2) begin : g_256x256
-    always @(flo_tb.ecc_flip_event)
-      foreach (flo_tb.ecc_flip_path[i])
-        if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
-          fakeram7_256x256.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
-          flo_tb.ecc_flip_done[i] = 1'b1;
-          flo_tb.ecc_flips_done++;
-        end
-  end else begin : g_2048x39
-    always @(flo_tb.ecc_flip_event)
-      foreach (flo_tb.ecc_flip_path[i])
-        if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
-          fakeram7_2048x39.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
-          flo_tb.ecc_flip_done[i] = 1'b1;
-          flo_tb.ecc_flips_done++;
-        end
-  end
+  always @(flo_tb.ecc_flip_event)
+    foreach (flo_tb.ecc_flip_path[i])
+      if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
+        fakeram7_64x256.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
+        flo_tb.ecc_flip_done[i] = 1'b1;
+        flo_tb.ecc_flips_done++;
+      end
+
+endmodule
+
+module flo_ecc_flip_256x256 ();
+
+  string me;
+
+  initial me = $sformatf("%m");
+
+  always @(flo_tb.ecc_flip_event)
+    foreach (flo_tb.ecc_flip_path[i])
+      if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
+        fakeram7_256x256.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
+        flo_tb.ecc_flip_done[i] = 1'b1;
+        flo_tb.ecc_flips_done++;
+      end
+
+endmodule
+
+module flo_ecc_flip_2048x39 ();
+
+  string me;
+
+  initial me = $sformatf("%m");
+
+  always @(flo_tb.ecc_flip_event)
+    foreach (flo_tb.ecc_flip_path[i])
+      if (!flo_tb.ecc_flip_done[i] && flo_tb.ecc_flip_path[i] == me) begin
+        fakeram7_2048x39.mem[flo_tb.ecc_flip_addr[i]][flo_tb.ecc_flip_bit[i]] ^= 1'b1;
+        flo_tb.ecc_flip_done[i] = 1'b1;
+        flo_tb.ecc_flips_done++;
+      end
 
 endmodule
 
@@ -165,6 +178,6 @@ bind flo_ram_sp flo_ecc_tap #(
     .addr (addr),
     .wdata(wdata)
 );
-bind fakeram7_64x256 flo_ecc_flip #(.KIND(1)) ecc_flip ();
-bind fakeram7_256x256 flo_ecc_flip #(.KIND(2)) ecc_flip ();
-bind fakeram7_2048x39 flo_ecc_flip #(.KIND(3)) ecc_flip ();
+bind fakeram7_64x256 flo_ecc_flip_64x256 ecc_flip ();
+bind fakeram7_256x256 flo_ecc_flip_256x256 ecc_flip ();
+bind fakeram7_2048x39 flo_ecc_flip_2048x39 ecc_flip ();
