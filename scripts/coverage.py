@@ -18,7 +18,7 @@ import time
 
 TESTS = "dv/tests/tests.txt"
 FILELIST = "dv/coverage/cov.f"
-MODEL = "dv/model/flo_model.c"
+MODEL_DIR = "dv/model"
 TIMEOUT_S = 1200
 BUILD_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -87,7 +87,8 @@ def read_exclusions(path):
 
 def build(size, folder, jobs):
     n, m, r, c = size
-    words = ["verilator"] + BUILD_OPTIONS + ["-f", FILELIST, MODEL]
+    models = sorted(os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c"))
+    words = ["verilator"] + BUILD_OPTIONS + ["-f", FILELIST] + models
     words += [f"-GMOD_PORTS={n}", f"-GCENTERS={m}", f"-GMODULES={r}", f"-GCLASSES={c}"]
     words += ["--Mdir", os.path.join(folder, "obj"), "-o", "../sim", "-j", str(jobs)]
     log = os.path.join(folder, "build.log")
