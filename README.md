@@ -122,7 +122,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines, 95.0% of branches, 29 of 32 cover points | 90% | `make coverage` |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.4% of lines, 95.1% of branches, 29 of 32 cover points (the three ECC points not hit) | 90% | `make coverage` |
 | formal proofs at C(2,2,2), two classes | 7 properties pass, 2 of them bounded at 10 and 12 cycles | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 6 proved equivalent, 1 open, none waived | 30 rows, at most 2 waived | `make mutants` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
