@@ -29,6 +29,8 @@ TOP_FILELIST = "dv/tb/tb.f"
 TOP_MODULE = "flo_tb"
 MODEL_DIR = "dv/model"
 TIMEOUT_S = 1800
+# a full-size cycle takes about 18 ms under load, so its runs get time per cycle as well
+FULL_SIZE_S_PER_CYCLE = 0.05
 FULL_SIZE_PORTS = 16
 
 
@@ -63,6 +65,8 @@ def parse_list(path, select):
                     "model": True,
                     "random": name.startswith("random_start"),
                     "large": int(n) * int(r) > FULL_SIZE_PORTS,
+                    "timeout": TIMEOUT_S
+                    + (int(int(cycles) * FULL_SIZE_S_PER_CYCLE) if int(n) * int(r) > FULL_SIZE_PORTS else 0),
                 }
             else:
                 if len(words) < 5:
@@ -139,7 +143,7 @@ def run(test, build):
             if pid:
                 code = os.waitstatus_to_exitcode(status)
                 break
-            if time.time() - start > TIMEOUT_S:
+            if time.time() - start > test.get("timeout", TIMEOUT_S):
                 proc.kill()
                 pid, status, usage = os.wait4(proc.pid, 0)
                 code = "timeout"
