@@ -82,7 +82,7 @@ parentheses ran that line of its list.
 | Use case and test | Result | Target | Measured by |
 |---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
-| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | not run | at most 96 | `make test-long` (`class0_latency`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | not measured: the one run was stopped by the runner's wall-clock limit, since raised | at most 96 | `make test-long` (`class0_latency`) |
 | 2. eight pairs paused for 20,000 cycles, every other flow's change | not run at this size | below 1% | `make test-long` (`pause_flows`, `pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | `make test-long` (`uniform.long`) |
 | 3. unbalanced traffic, w = 0 to 1 | not run at this size | 0.92 | `make test-long` (`unbalanced.w*`) |
@@ -180,7 +180,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| Most full-size acceptance runs have not run | A C(8,8,8) run needs about 16 GB alone in the simulator, and the machine was shared until the end of the work. The 100,000-cycle class-0 bound, pause isolation with eight pairs, the unbalanced sweep, multicast with a paused member, the fence at line rate and reset under traffic at C(8,8,8) have not run (`make test-long`). |
+| Most full-size acceptance runs have not run | A C(8,8,8) run needs about 16 GB alone in the simulator and about 18 ms a cycle under load, and the machine was shared until the end of the work. Pause isolation with eight pairs, the unbalanced sweep, multicast with a paused member, the fence at line rate and reset under traffic at C(8,8,8) have not run (`make test-long`). The 100,000-cycle class-0 run was stopped after 30 minutes by the runner's wall-clock limit, which now grows with a full-size run's cycles. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
