@@ -16,9 +16,10 @@ import subprocess
 import sys
 import time
 
+import run_tests
+
 TESTS = "dv/tests/tests.txt"
 FILELIST = "dv/coverage/cov.f"
-MODEL_DIR = "dv/model"
 TIMEOUT_S = 1200
 BUILD_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -87,8 +88,7 @@ def read_exclusions(path):
 
 def build(size, folder, jobs):
     n, m, r, c = size
-    models = sorted(os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c"))
-    words = ["verilator"] + BUILD_OPTIONS + ["-f", FILELIST] + models
+    words = ["verilator"] + BUILD_OPTIONS + ["-f", FILELIST] + run_tests.model_sources()
     words += [f"-GMOD_PORTS={n}", f"-GCENTERS={m}", f"-GMODULES={r}", f"-GCLASSES={c}"]
     words += ["--Mdir", os.path.join(folder, "obj"), "-o", "../sim", "-j", str(jobs)]
     log = os.path.join(folder, "build.log")

@@ -101,6 +101,10 @@ def read_known(path):
     return known
 
 
+def model_sources():
+    return sorted(os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c"))
+
+
 def command(test, build):
     sim = shlex.split(os.environ["FLO_SIM"])
     words = sim + ["-f", test["filelist"], "--top", test["top"]]
@@ -110,9 +114,7 @@ def command(test, build):
     for key, value in test["params"].items():
         words += [os.environ["FLO_SIM_PARAM"] + f"{key}={value}"]
     if test["model"]:
-        words += sorted(
-            os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c")
-        )
+        words += model_sources()
     words += test["plusargs"]
     return words
 
