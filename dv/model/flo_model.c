@@ -19,7 +19,7 @@ extern "C" {
 #define PAUSE_SLACK 2
 #define MAX_PAYLOAD 120
 #define HISTORY 16
-#define MAX_GENERATORS 160
+#define MAX_GENERATORS 512
 #define MAX_SPECIAL 64
 #define MAX_GROUPS 1024
 #define GROUP_VERSIONS 4
