@@ -21,14 +21,26 @@ def read_ports(path):
     return ports
 
 
-def read_estimate(path, names):
-    """Slack of the latest estimated path of each kind: from a port or a
-    register, to a port or a register."""
+def read_estimate(path, names, cell):
+    """Slack of the latest estimated path of each kind in the section of the
+    unit itself: from a port or a register, to a port or a register."""
     pattern = re.compile(r"^Path from (\S+) to (\S+): starts at [-0-9.]+, arrives at [-0-9.]+, "
                          r"is needed at [-0-9.]+, slack ([-0-9.]+)$")
+    module = None
+    sections = set()
     worst = {}
     with open(path) as handle:
         for line in handle:
+            found = re.match(r"^Module (\S+):", line)
+            if found:
+                module = found.group(1)
+                sections.add(module)
+                continue
+            # Sections of submodules time their paths against their own port
+            # budgets, and their port names can match the unit's, so they are
+            # left out.
+            if module != cell:
+                continue
             found = pattern.match(line.strip())
             if not found:
                 if line.startswith("Path from"):
@@ -37,8 +49,10 @@ def read_estimate(path, names):
             start, end, slack = found.group(1), found.group(2), float(found.group(3))
             kind = ("port" if start in names else "register", "port" if end in names else "register")
             worst[kind] = min(slack, worst.get(kind, slack))
+    if cell not in sections:
+        sys.exit(f"{path}: no section for module {cell}")
     if not worst:
-        sys.exit(f"{path}: no estimated path")
+        sys.exit(f"{path}: no estimated path of {cell}")
     return worst
 
 
@@ -130,7 +144,7 @@ def main():
 
     ports = read_ports(args.ports)
     names = {name for _, name in ports}
-    worst = read_estimate(args.estimate, names)
+    worst = read_estimate(args.estimate, names, args.cell)
     through = read_through(args.through, names)
     area = read_summary(args.summary)
 
@@ -141,7 +155,14 @@ def main():
     budget = args.period - args.uncertainty - args.io_delay
     setup = budget - worst[("port", "register")] if ("port", "register") in worst else None
     launch = budget - worst[("register", "port")] if ("register", "port") in worst else None
-    arcs = {end: (start, budget - args.io_delay - slack) for end, (start, slack) in through.items()}
+
+    # The timer's list says which outputs an input reaches without a register.
+    # It times the netlist without the buffers left to layout, so each arc
+    # takes the latest such path of the estimate instead, as the pins do.
+    arcs = {}
+    for end, (start, slack) in through.items():
+        slack = worst.get(("port", "port"), slack)
+        arcs[end] = (start, budget - args.io_delay - slack)
 
     buses = defaultdict(dict)
     scalars = {}
