@@ -50,9 +50,15 @@ synth-one:
 # The whole design is timed one level at a time. The units repeated in the top
 # level are synthesized once each at default size, and a Liberty model of each
 # carries its port timing into the top-level run, where they are black boxes.
+# SYN_FULL_PARAMS runs the same flow at a smaller size, in folders named after it.
 SYN_MODELS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress
-MODEL_DIR = $(BUILD)/synth/models
+SYN_FULL_PARAMS ?=
+FULL_SUFFIX = $(subst =,,$(subst $(SPACE),,$(foreach param,$(SYN_FULL_PARAMS),.$(param))))
+FULL_DIR = $(BUILD)/synth
+MODEL_DIR = $(FULL_DIR)/models$(FULL_SUFFIX)
 MODEL_LIBS = $(SYN_MODELS:%=$(MODEL_DIR)/%.lib)
+TOP_NAME = flo_top.boxes$(FULL_SUFFIX)
+TOP_DIR = $(FULL_DIR)/$(TOP_NAME)
 SDC_PERIOD = $(shell sed -nE 's/^set clock_period ([0-9.]+).*/\1/p' syn/flo.sdc)
 SDC_IO_SHARE = $(shell sed -nE 's/^set io_max \[expr \{([0-9.]+) \* \$$clock_period\}\].*/\1/p' syn/flo.sdc)
 SDC_UNCERTAINTY = $(shell sed -nE 's/^set_clock_uncertainty -setup ([0-9.]+) .*/\1/p' syn/flo.sdc)
@@ -63,10 +69,11 @@ $(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(patsubst flo_%,%,$$*)/*.v)
 	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" \
 	    || { echo "synth: cannot read the period, port share or uncertainty of syn/flo.sdc"; exit 1; }
 	@mkdir -p $(MODEL_DIR)
-	@$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS= SYN_PORT_TIMES=$(abspath $(BUILD))/synth/$*/$*.ports \
-	    || test -s $(BUILD)/synth/$*/summary.txt
-	@ports=$(BUILD)/synth/$*/$*.ports; \
-	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $(BUILD)/synth/$*/summary.txt --cell $* \
+	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); \
+	$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_PORT_TIMES=$(abspath $(FULL_DIR))/$*$(FULL_SUFFIX)/$*.ports \
+	    || test -s $$unit/summary.txt
+	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); ports=$$unit/$*.ports; \
+	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $$unit/summary.txt --cell $* \
 	    --period $(SDC_PERIOD) --io-delay $$(awk 'BEGIN { print $(SDC_IO_SHARE) * $(SDC_PERIOD) }') \
 	    --uncertainty $(SDC_UNCERTAINTY) -o $@
 
@@ -75,16 +82,17 @@ synth-models: $(MODEL_LIBS)
 # every slack of the units and of the top level must be met; totals count
 # each unit once for every instance in the top-level netlist
 synth-full: $(MODEL_LIBS)
-	@$(SYN_MAKE) SYN_TOP=flo_top SYN_PARAMS= SYN_BLACKBOX="$(SYN_MODELS)" SYN_MODEL_LIBS="$(MODEL_LIBS)" \
-	    || test -s $(BUILD)/synth/flo_top/summary.txt
-	@out=$(BUILD)/synth/full.txt; rm -f $$out; status=0; \
+	@$(SYN_MAKE) SYN_TOP=flo_top SYN_NAME=$(TOP_NAME) SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_BLACKBOX="$(SYN_MODELS)" SYN_MODEL_LIBS="$(MODEL_LIBS)" \
+	    || test -s $(TOP_DIR)/summary.txt
+	@out=$(FULL_DIR)/full$(FULL_SUFFIX).txt; rm -f $$out; status=0; \
 	for unit in $(SYN_MODELS); do \
-	    count=$$(grep -cE "^ *$$unit +[a-zA-Z_]" $(BUILD)/synth/flo_top/flo_top.v); \
-	    echo "$$count x $$(cat $(BUILD)/synth/$$unit/summary.txt)" >> $$out; \
+	    count=$$(grep -cE "^ *$$unit +[a-zA-Z_\\]" $(TOP_DIR)/flo_top.v); \
+	    test $$count -gt 0 || { echo "synth: no instance of $$unit in $(TOP_DIR)/flo_top.v"; status=1; }; \
+	    echo "$$count x $$(cat $(FULL_DIR)/$$unit$(FULL_SUFFIX)/summary.txt)" >> $$out; \
 	done; \
-	echo "1 x $$(cat $(BUILD)/synth/flo_top/summary.txt) (units as models)" >> $$out; \
+	echo "1 x $$(cat $(TOP_DIR)/summary.txt) (units as models)" >> $$out; \
 	awk '{ n = $$1; slack = $$5; cells += n * $$7; regs += n * $$9; macros += n * $$11; area += n * $$14; \
-	       if ($$3 == "flo_top") cells -= boxes; else boxes += n; \
+	       if ($$3 ~ /^flo_top/) cells -= boxes; else boxes += n; \
 	       if (slack < worst || NR == 1) worst = slack } \
 	     END { printf "whole design: worst slack %d ps, %d cells, %d registers, %d macros, area %.0f um2\n", \
 	           worst, cells, regs, macros, area; exit worst < 0 }' $$out >> $$out || status=1; \
