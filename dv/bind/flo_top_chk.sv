@@ -17,6 +17,7 @@ module flo_top_chk #(
     input logic s_apb_psel,
     input logic s_apb_penable,
     input logic s_apb_pready,
+    input logic s_apb_pslverr,
     input logic irq
 );
 
@@ -50,7 +51,7 @@ module flo_top_chk #(
   // control outputs are known
   a_known :
   assert property (@(posedge clk) disable iff (rst) !$isunknown(
-      {s_axis_tready, avail_uc, avail_mc, avail_pool, m_axis_tvalid, irq}
+      {s_axis_tready, avail_uc, avail_mc, avail_pool, m_axis_tvalid, s_apb_pready, s_apb_pslverr, irq}
   ));
 
   a_apb_no_wait :
@@ -118,5 +119,6 @@ bind flo_top flo_top_chk #(
     .s_apb_psel(s_apb_psel),
     .s_apb_penable(s_apb_penable),
     .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
     .irq(irq)
 );
