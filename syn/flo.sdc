@@ -28,6 +28,15 @@ set_input_delay -clock clk_io -min $io_min [all_inputs -no_clocks]
 set_output_delay -clock clk_io -max $io_max [all_outputs]
 set_output_delay -clock clk_io -min $io_min [all_outputs]
 
+# The egress scheduler's dequeue reaches the output module's tag queues without
+# a register, so the two units share one cycle at these ports. The scheduler
+# gets a port share for its path from its inputs, and the output module the
+# rest of the cycle.
+set deq_valid [expr {2 * $io_max}]
+set deq_ports {deq_vld* deq_class* deq_drop*}
+set_input_delay -clock clk_io -max $deq_valid [get_ports -quiet -filter "direction == input" $deq_ports]
+set_output_delay -clock clk_io -max [expr {$clock_period - $deq_valid}] [get_ports -quiet -filter "direction == output" $deq_ports]
+
 # The reset net has no buffers until placement repairs it, so it is cut here to
 # keep one unbuffered net from driving synthesis and placement. The layout
 # removes this exception before clock tree synthesis.
