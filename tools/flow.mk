@@ -62,25 +62,31 @@ TOP_DIR = $(FULL_DIR)/$(TOP_NAME)
 SDC_PERIOD = $(shell sed -nE 's/^set clock_period ([0-9.]+).*/\1/p' syn/flo.sdc)
 SDC_IO_SHARE = $(shell sed -nE 's/^set io_max \[expr \{([0-9.]+) \* \$$clock_period\}\].*/\1/p' syn/flo.sdc)
 SDC_UNCERTAINTY = $(shell sed -nE 's/^set_clock_uncertainty -setup ([0-9.]+) .*/\1/p' syn/flo.sdc)
+SDC_DEQ_SHARE = $(shell sed -nE 's/^set deq_valid \[expr \{([0-9.]+) \* \$$io_max\}\].*/\1/p' syn/flo.sdc)
+SDC_DEQ_BUSES = $(subst *,,$(shell sed -nE 's/^set deq_ports \{([^}]*)\}.*/\1/p' syn/flo.sdc))
 
 .SECONDEXPANSION:
 $(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(patsubst flo_%,%,$$*)/*.v) \
     $(wildcard rtl/common/*.v rtl/include/*.vh) syn/flo.sdc tools/synth.tcl tools/unit_lib.py
-	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" \
-	    || { echo "synth: cannot read the period, port share or uncertainty of syn/flo.sdc"; exit 1; }
+	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" -a -n "$(SDC_DEQ_SHARE)" -a -n "$(SDC_DEQ_BUSES)" \
+	    || { echo "synth: cannot read the period, port shares, dequeue ports or uncertainty of syn/flo.sdc"; exit 1; }
 	@mkdir -p $(MODEL_DIR)
 	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); \
 	$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_PORT_TIMES=$(abspath $(FULL_DIR))/$*$(FULL_SUFFIX)/$*.ports \
 	    || test -s $$unit/summary.txt
 	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); ports=$$unit/$*.ports; \
-	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $$unit/summary.txt --cell $* \
+	deq_in=$$(awk 'BEGIN { print $(SDC_DEQ_SHARE) * $(SDC_IO_SHARE) * $(SDC_PERIOD) }'); \
+	deq_out=$$(awk 'BEGIN { print $(SDC_PERIOD) - $(SDC_DEQ_SHARE) * $(SDC_IO_SHARE) * $(SDC_PERIOD) }'); \
+	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $$ports.buses $$unit/summary.txt --cell $* \
 	    --period $(SDC_PERIOD) --io-delay $$(awk 'BEGIN { print $(SDC_IO_SHARE) * $(SDC_PERIOD) }') \
+	    $(foreach bus,$(SDC_DEQ_BUSES),--input-delay $(bus)=$$deq_in --output-delay $(bus)=$$deq_out) \
 	    --uncertainty $(SDC_UNCERTAINTY) -o $@
 
 synth-models: $(MODEL_LIBS)
 
 # every slack of the units and of the top level must be met; totals count
-# each unit once for every instance in the top-level netlist
+# each unit once for every instance in the top-level netlist, where the
+# black boxes already stand as one cell each with the area of their model
 synth-full: $(MODEL_LIBS)
 	@$(SYN_MAKE) SYN_TOP=flo_top SYN_NAME=$(TOP_NAME) SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_BLACKBOX="$(SYN_MODELS)" SYN_MODEL_LIBS="$(MODEL_LIBS)" \
 	    || test -s $(TOP_DIR)/summary.txt
@@ -92,7 +98,7 @@ synth-full: $(MODEL_LIBS)
 	done; \
 	echo "1 x $$(cat $(TOP_DIR)/summary.txt) (units as models)" >> $$out; \
 	awk '{ n = $$1; slack = $$5; cells += n * $$7; regs += n * $$9; macros += n * $$11; area += n * $$14; \
-	       if ($$3 ~ /^flo_top/) cells -= boxes; else boxes += n; \
+	       if ($$3 ~ /^flo_top/) { cells -= boxes; area -= box_area } else { boxes += n; box_area += n * $$14 } \
 	       if (slack < worst || NR == 1) worst = slack } \
 	     END { printf "whole design: worst slack %d ps, %d cells, %d registers, %d macros, area %.0f um2\n", \
 	           worst, cells, regs, macros, area; exit worst < 0 }' $$out >> $$out || status=1; \
@@ -202,6 +208,30 @@ equiv-one:
 	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
 	@echo "eqcheck $(PNR_NAME) $(EQ_NETLIST): log in $(EQ_DIR)/eq.log"
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
+	    grep -o 'Verdict: .*' eq.log | cut -c1-200; exit $$status
+
+# the routed netlist against the synthesized one, register by register; with
+# equiv-one's check of the synthesized netlist this covers a unit whose
+# routed netlist gets no answer against the rtl
+.PHONY: equiv-layout
+EQ_LAYOUT_DIR = $(abspath $(BUILD))/eq/$(PNR_NAME).layout
+
+equiv-layout:
+	@test -f $(PNR_NETLIST) -a -f $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v \
+	    || { echo "eqcheck: no synthesized or routed netlist of $(PNR_NAME), run make pnr first"; exit 1; }
+	@rm -rf $(EQ_LAYOUT_DIR); mkdir -p $(EQ_LAYOUT_DIR)/in
+	@cp $(PNR_NETLIST) $(EQ_LAYOUT_DIR)/in/synth.v
+	@cp $(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v $(EQ_LAYOUT_DIR)/in/net.v
+	@{ echo "input_paths: ['in/synth.v', 'in/net.v']"; \
+	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
+	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
+	   echo "liberty_files: [$(subst $(SPACE),$(COMMA) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]"; \
+	   echo "registers: paired"; \
+	   echo "clock: ['clk']"; \
+	   echo "budget_wall_s: 600"; \
+	   echo "report_json: 'report.json'"; } > $(EQ_LAYOUT_DIR)/job.yaml
+	@echo "eqcheck $(PNR_NAME) routed against synthesized: log in $(EQ_LAYOUT_DIR)/eq.log"
+	@cd $(EQ_LAYOUT_DIR) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
 	    grep -o 'Verdict: .*' eq.log | cut -c1-200; exit $$status
 
 # one top-level test on the synthesized netlist in the simulator, from X, with

@@ -85,9 +85,9 @@ synthesize -stages $out/stages
 write_netlist $out/$top.v
 report_cell_usage
 
-# The timer sees the netlist without the buffers left to layout, so its
-# slack on nets of high fan-out is far below the estimate that FLOW-040 gives.
-# The log shows the estimate, which is what the summary reads.
+# The timer sees the netlist without the buffers left to layout and without
+# the estimate's wire model, so its slack can be hundreds of picoseconds off
+# the estimate that FLOW-040 gives. The log shows the estimate instead.
 report_estimate -path_count 1
 
 # ports, the estimate of the layout and every path through the unit, for a
@@ -101,4 +101,24 @@ if {$port_times ne ""} {
   close $handle
   report_estimate -path_count 1 > $port_times.estimate
   report_checks -from [all_inputs] -to [all_outputs] -group_path_count 100000 -format end > $port_times.through
+
+  # outputs that each input bus reaches without a register
+  set buses [dict create]
+  foreach port [all_inputs -no_clocks] {
+    regsub {\[[0-9]+\]$} [get_full_name $port] "" base
+    dict lappend buses $base $port
+  }
+  set file $port_times.buses
+  close [open $file w]
+  set handle [open $port_times.through]
+  set through [regexp {(?n)^Endpoint } [read $handle]]
+  close $handle
+  dict for {base ports} $buses {
+    set handle [open $file a]
+    puts $handle "Bus $base input"
+    close $handle
+    if {$through} {
+      report_checks -from $ports -to [all_outputs] -group_path_count 100000 -format end >> $file
+    }
+  }
 }

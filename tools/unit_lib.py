@@ -22,8 +22,9 @@ def read_ports(path):
 
 
 def read_estimate(path, names, cell):
-    """Slack of the latest estimated path of each kind in the section of the
-    unit itself: from a port or a register, to a port or a register."""
+    """Slack, start and end of the latest estimated path of each kind in the
+    section of the unit itself: from a port or a register, to a port or a
+    register."""
     pattern = re.compile(r"^Path from (\S+) to (\S+): starts at [-0-9.]+, arrives at [-0-9.]+, "
                          r"is needed at [-0-9.]+, slack ([-0-9.]+)$")
     module = None
@@ -48,7 +49,8 @@ def read_estimate(path, names, cell):
                 continue
             start, end, slack = found.group(1), found.group(2), float(found.group(3))
             kind = ("port" if start in names else "register", "port" if end in names else "register")
-            worst[kind] = min(slack, worst.get(kind, slack))
+            if kind not in worst or slack < worst[kind][0]:
+                worst[kind] = (slack, start, end)
     if cell not in sections:
         sys.exit(f"{path}: no section for module {cell}")
     if not worst:
@@ -72,6 +74,40 @@ def read_through(path, names):
             elif line.startswith("Endpoint"):
                 sys.exit(f"{path}: cannot read '{line.strip()}'")
     return through
+
+
+def bus_of(name):
+    return re.sub(r"\[\d+\]$", "", name)
+
+
+def read_buses(path, names):
+    """Input buses that reach each output without a register."""
+    pattern = re.compile(r"^Endpoint (\S+), slack ([-0-9.]+), from (\S+)$")
+    reached = defaultdict(set)
+    bus = None
+    direction = None
+    seen = set()
+    with open(path) as handle:
+        for line in handle:
+            line = line.strip()
+            found = re.fullmatch(r"Bus (\S+) (input|output)", line)
+            if found:
+                bus, direction = found.group(1), found.group(2)
+                seen.add(bus)
+                continue
+            found = pattern.match(line)
+            if found:
+                if bus is None:
+                    sys.exit(f"{path}: endpoint before any bus")
+                end = found.group(1)
+                if direction != "input" or end not in names:
+                    sys.exit(f"{path}: not an output of an input bus in '{line}'")
+                reached[end].add(bus)
+            elif line and line != "no path is found":
+                sys.exit(f"{path}: cannot read '{line}'")
+    if not seen:
+        sys.exit(f"{path}: no bus")
+    return reached
 
 
 def read_summary(path):
@@ -133,11 +169,16 @@ def main():
     parser.add_argument("ports")
     parser.add_argument("estimate")
     parser.add_argument("through")
+    parser.add_argument("buses")
     parser.add_argument("summary")
     parser.add_argument("--cell", required=True)
     parser.add_argument("--period", type=float, required=True)
     parser.add_argument("--io-delay", type=float, required=True)
     parser.add_argument("--uncertainty", type=float, required=True)
+    parser.add_argument("--input-delay", action="append", default=[], metavar="BUS=PS",
+                        help="an input bus whose delay differs from --io-delay")
+    parser.add_argument("--output-delay", action="append", default=[], metavar="BUS=PS",
+                        help="an output bus whose delay differs from --io-delay")
     parser.add_argument("--clock", default="clk")
     parser.add_argument("-o", "--output", required=True)
     args = parser.parse_args()
@@ -146,28 +187,78 @@ def main():
     names = {name for _, name in ports}
     worst = read_estimate(args.estimate, names, args.cell)
     through = read_through(args.through, names)
+    reached = read_buses(args.buses, names)
     area = read_summary(args.summary)
 
-    # Every input is given the setup of the latest path from any input, and
-    # every output the delay of the latest path to any output. A slack was
-    # measured against the port budgets, so the unit's own share is what is
-    # left beside them.
-    budget = args.period - args.uncertainty - args.io_delay
-    setup = budget - worst[("port", "register")] if ("port", "register") in worst else None
-    launch = budget - worst[("register", "port")] if ("register", "port") in worst else None
+    def delays(items):
+        table = {}
+        for item in items:
+            bus, _, value = item.partition("=")
+            try:
+                table[bus] = float(value)
+            except ValueError:
+                sys.exit(f"cannot read the bus delay '{item}'")
+        return table
 
-    # The timer's list says which outputs an input reaches without a register.
-    # It times the netlist without the buffers left to layout, so each arc
-    # takes the latest such path of the estimate instead, as the pins do.
+    input_delays = delays(args.input_delay)
+    output_delays = delays(args.output_delay)
+
+    def input_delay(name):
+        return input_delays.get(bus_of(name), args.io_delay)
+
+    def output_delay(name):
+        return output_delays.get(bus_of(name), args.io_delay)
+
+    # Each pin is given the latest path of its kind from the estimate, less the
+    # delay that the constraints put outside the unit at that pin. Every path
+    # of the kind has at least that slack, so no pin's own path is later.
+    cycle = args.period - args.uncertainty
+    kind_slack = {kind: value[0] for kind, value in worst.items()}
+
+    def setup(name):
+        if ("port", "register") not in kind_slack:
+            return None
+        return cycle - input_delay(name) - kind_slack[("port", "register")]
+
+    # The estimate keeps one time for each pin and files it under the kind of
+    # its latest start, so an output that an input reaches without a register
+    # is filed under paths from ports. Its paths from registers arrive no later
+    # than that time.
+    def launch(name):
+        times = []
+        if ("register", "port") in kind_slack:
+            times.append(max(cycle - output_delay(name) - kind_slack[("register", "port")], 0.0))
+        if name in arcs and ("port", "port") in kind_slack:
+            times.append(cycle - output_delay(name) - kind_slack[("port", "port")])
+        return max(times) if times else None
+
+    # Each output that an input reaches without a register gets one arc from
+    # every bit of every bus that reaches it, bounded in the same way by the
+    # earliest of those inputs. The timer only tells which pins are joined,
+    # because it times the netlist without the buffers left to layout.
+    bits = defaultdict(list)
+    for direction, name in ports:
+        if direction == "input":
+            bits[bus_of(name)].append(name)
     arcs = {}
-    for end, (start, slack) in through.items():
-        slack = worst.get(("port", "port"), slack)
-        arcs[end] = (start, budget - args.io_delay - slack)
+    for end in set(through) | set(reached):
+        related = set()
+        if end in through:
+            start, slack = through[end]
+            related.add(start)
+        for bus in reached.get(end, ()):
+            related.update(bits[bus])
+        if ("port", "port") in kind_slack:
+            slack = kind_slack[("port", "port")]
+        elif end not in through:
+            sys.exit(f"{args.estimate}: no path from input to output, while {end} is reached from one")
+        earliest = min(input_delay(name) for name in related)
+        arcs[end] = (" ".join(sorted(related)), cycle - earliest - output_delay(end) - slack)
 
     buses = defaultdict(dict)
     scalars = {}
     for direction, name in ports:
-        delay = setup if direction == "input" else launch
+        delay = setup(name) if direction == "input" else launch(name)
         found = re.fullmatch(r"(\w+)\[(\d+)\]", name)
         if found:
             buses[found.group(1)][int(found.group(2))] = (direction, delay)
