@@ -150,7 +150,36 @@ tables and the ECC statistics were restructured.
 | flo_fence | 862 | 326 | 56 | 0 | 39 | `make synth SYN_TOP=flo_fence`, before the automatic fence |
 | flo_stats | 22 | 309,571 | 65,248 | 0 | 45,534 | `make synth-units`, before the ECC counting change |
 | flo_regs | 12 | 2,509 | 571 | 0 | 344 | `make synth-units`, before `FENCE_AUTO` |
-| flo_top at C(2,2,2), two classes | 12 | 332,013 | 62,709 | 168 | 249,672 | `make gate-test` |
+| flo_top at C(2,2,2), two classes, flat | 9 | 329,991 | 62,858 | 168 | 249,664 | `make gate-test` |
+
+The flo_om and flo_egress rows were synthesized before the dequeue between
+them was given its own split of the cycle in `syn/flo.sdc`.
+
+The whole design is synthesized in two levels, each repeated unit once and
+then the top level with those units as timing models (`tools/README.rst`).
+It has not run at C(8,8,8). At C(2,2,2) with two classes it met the clock,
+in 5.5 minutes of wall time beside other jobs and 0.44 GB at most:
+
+| Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
+|---|---|---|---|---|---|---|
+| flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
+| flo_im_buf | 2 | 102 | 45,214 | 7,731 | 12 | 39,439 |
+| flo_im_disp | 2 | 55 | 8,804 | 1,415 | 0 | 1,109 |
+| flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
+| flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
+| flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
+| top level, units as models | 1 | 23 | 19,031 | 3,664 | 0 | 2,595 |
+| whole design | | 4 | 338,037 | 64,736 | 168 | 250,290 |
+
+Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2"`.
+The top level's cells count each unit instance once, and the whole design
+counts the cells of every instance. The top level's worst path runs from
+`s_apb_paddr` to `s_apb_prdata`.
+
+The netlist of the flat C(2,2,2) row passes the `multicast` test from X in
+the simulator with the kit's cell models (`make gate-test`). Every control
+output is known from the first cycle after reset on, which the top-level
+checker asserts.
 
 ### Layout
 
@@ -164,16 +193,27 @@ in every run that finished.
 | flo_credit | 4,688 | 1,555.1 / 1,578.6 | 38.2 / 14.6 | pass | proved |
 | flo_fence | 389 | 881.0 / 937.9 | 67.6 / 18.8 | pass | proved |
 | flo_stats | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
-| flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | no answer in 1,800 s |
+| flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
 | flo_egress | 56,179 | 364.9 | 16.4 | pass (earlier constraints) | proved |
 | flo_regs (default size) | 3,736 | 276.4 | 15.3 | pass (earlier constraints) | proved |
 | flo_ingress | 75,356 | 755.1 | 20.6 | pass (earlier constraints) | proved |
-| flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | no answer in 1,800 s |
+| flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | equal to its synthesized netlist, no answer against the RTL |
 | flo_om | 707,438 | 260.6 / 971.1 | -459.2 / -184.0 | fails hold | not run |
 | flo_cm | | | | no result, killed for memory in detailed routing | not run |
 
 Earlier constraints means before reset was timed from clock tree synthesis on
 and the clock pin was placed at the middle of the left edge.
+
+The routed netlists of flo_im_disp and flo_im_buf were compared in two steps,
+because the equivalence checker gave no answer on the RTL against the routed
+netlist in one run. Each routed netlist is equal to the synthesized netlist
+that went into its layout, register by register (`make equiv-layout`, 9 s and
+16 s of checking, under 0.5 GB).
+The RTL against the routed netlist with registers paired one to one had no
+answer. For flo_im_disp two registers of the RTL have no partner in the
+netlist, and flo_im_buf ran out of its 900 s. Neither unit is therefore shown
+equal to its RTL. The earlier runs of both, with registers free after two
+cycles of reset, had no answer in 1,800 s.
 
 ## Known issues
 
@@ -187,10 +227,10 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
 | `flo_im_disp` misses 384 MHz | -70 ps at m = 8 after a third attempt that runs the class-0 pass beside the correction (`make synth SYN_TOP=flo_im_disp`), worst path from the `cm_loc_cap` input to a free-queue register of the candidate stage. The best figure is -52 ps, from the second attempt. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
-| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs. The whole design at C(8,8,8) has not been synthesized (`make synth`). |
+| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs, and flo_om and flo_egress after the dequeue's split of the cycle. The whole design at C(8,8,8) has not been synthesized (`make synth`). It met the clock at C(2,2,2) with two classes. |
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
-| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints. |
-| Equivalence of the routed flo_im_disp and flo_im_buf | no answer within 1,800 s. |
+| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints, and flo_om and flo_egress not after the dequeue's split of the cycle. |
+| Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint, where its queue, credit, match and candidate blocks take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. The ECC cover points are not hit, because the coverage runs do not include the ECC tests. |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
@@ -200,5 +240,4 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutant M40 | survives its test. It changes the default of a loop variable that the loop sets for every link, so it is believed equivalent, but this is not proved. Six other rows are proved equivalent on modules at C(2,2,2). Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
-| The netlist test was not re-run after the ECC tests joined the testbench | The testbench now leaves them out of a netlist build. |
 | Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
