@@ -172,9 +172,25 @@ in 5.5 minutes of wall time beside other jobs and 0.44 GB at most:
 | whole design | | 4 | 338,037 | 64,736 | 168 | 250,290 |
 
 Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2"`.
+At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
+1.3 GB at most:
+
+| Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
+|---|---|---|---|---|---|---|
+| flo_ingress | 4 | 309 | 38,399 | 8,678 | 64 | 20,416 |
+| flo_im_buf | 4 | 61 | 116,490 | 19,579 | 24 | 82,641 |
+| flo_im_disp | 4 | 45 | 53,108 | 6,751 | 0 | 6,477 |
+| flo_cm | 4 | 13 | 109,334 | 16,697 | 80 | 136,199 |
+| flo_om | 4 | 35 | 77,741 | 13,452 | 80 | 132,289 |
+| flo_egress | 4 | 1 | 41,098 | 12,649 | 0 | 6,413 |
+| top level, units as models | 1 | 3 | 65,058 | 11,356 | 0 | 8,923 |
+| whole design | | 1 | 1,809,714 | 322,580 | 992 | 1,546,662 |
+
+Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2"`.
 The top level's cells count each unit instance once, and the whole design
-counts the cells of every instance. The top level's worst path runs from
-`s_apb_paddr` to `s_apb_prdata`.
+counts the cells of every instance. At both sizes the top level's worst path
+runs from `s_apb_paddr` to `s_apb_prdata`, and flo_egress's from `quantum` to
+`deq_vld`.
 
 The netlist of the flat C(2,2,2) row passes the `multicast` test from X in
 the simulator with the kit's cell models (`make gate-test`). Every control
