@@ -243,7 +243,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
 | `flo_im_disp` misses 384 MHz | -70 ps at m = 8 after a third attempt that runs the class-0 pass beside the correction (`make synth SYN_TOP=flo_im_disp`), worst path from the `cm_loc_cap` input to a free-queue register of the candidate stage. The best figure is -52 ps, from the second attempt. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
-| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs, and flo_om and flo_egress after the dequeue's split of the cycle. The whole design at C(8,8,8) has not been synthesized (`make synth`). It met the clock at C(2,2,2) with two classes. |
+| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs, and flo_om and flo_egress after the dequeue's split of the cycle. The whole design at C(8,8,8) has not been synthesized (`make synth`). It met the clock at C(2,2,2) and C(4,4,4) with two classes. |
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints, and flo_om and flo_egress not after the dequeue's split of the cycle. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
