@@ -227,7 +227,9 @@ that went into its layout, register by register (`make equiv-layout`, 9 s and
 16 s of checking, under 0.5 GB).
 The RTL against the routed netlist with registers paired one to one had no
 answer. For flo_im_disp two registers of the RTL have no partner in the
-netlist, and flo_im_buf ran out of its 900 s. Neither unit is therefore shown
+netlist, and flo_im_buf ran out of its 900 s. A third run of flo_im_disp, with
+registers free after reset and only moved registers searched, ended without a
+proof after 254 s. Neither unit is therefore shown
 equal to its RTL. The earlier runs of both, with registers free after two
 cycles of reset, had no answer in 1,800 s.
 
