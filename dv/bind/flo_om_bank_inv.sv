@@ -1,0 +1,88 @@
+module flo_om_bank_inv #(
+    parameter int MOD_PORTS = 8,
+    parameter int CENTERS   = 8,
+    parameter int MODULES   = 8,
+    parameter int CLASSES   = 4
+) (
+    input logic clk,
+    input logic rst
+);
+
+  `include "flo_defs.vh"
+
+  localparam int BANKS = CENTERS * MOD_PORTS;
+  localparam int QUEUES_OUT = MOD_PORTS * CLASSES;
+
+  // (link, address) of the stored cells of each (port, class), oldest first,
+  // lower links first within a cycle
+  int cells[QUEUES_OUT][$];
+  logic [BANKS-1:0][OM_DEPTH-1:0] in_use;
+  logic reuse;
+  logic double_free;
+  logic out_of_order;
+  logic [MOD_PORTS-1:0][CLASS_W-1:0] req_class;
+
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_port
+    assign req_class[a] = flo_om.g_port[a].req_class_reg;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      foreach (cells[q]) cells[q].delete();
+      in_use <= '0;
+      reuse <= 1'b0;
+      double_free <= 1'b0;
+      out_of_order <= 1'b0;
+    end else begin
+      automatic logic [BANKS-1:0][OM_DEPTH-1:0] used = in_use;
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        for (int j = 0; j < CENTERS; j++) begin
+          automatic int b = j * MOD_PORTS + a;
+          if (flo_om.bank_free[b]) begin
+            automatic int addr = flo_om.req_addr[a*OM_ADDR_W+:OM_ADDR_W];
+            automatic int q = a * CLASSES + req_class[a];
+            if (!used[b][addr]) double_free <= 1'b1;
+            if (cells[q].size() == 0 || cells[q][0] != j * OM_DEPTH + addr) out_of_order <= 1'b1;
+            if (cells[q].size() != 0) void'(cells[q].pop_front());
+            used[b][addr] = 1'b0;
+          end
+        end
+      end
+      for (int j = 0; j < CENTERS; j++) begin
+        for (int a = 0; a < MOD_PORTS; a++) begin
+          automatic int b = j * MOD_PORTS + a;
+          if (flo_om.bank_we[b]) begin
+            automatic int addr = flo_om.bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
+            automatic int q = a * CLASSES + flo_om.link_class[j*CLASS_W+:CLASS_W];
+            if (used[b][addr]) reuse <= 1'b1;
+            cells[q].push_back(j * OM_DEPTH + addr);
+            used[b][addr] = 1'b1;
+          end
+        end
+      end
+      in_use <= used;
+    end
+  end
+
+  // every stored cell is released once, oldest first within its (port,
+  // class), and its address is not handed out while it is stored
+  a_release_order :
+  assert property (@(posedge clk) disable iff (rst) !out_of_order);
+
+  a_release_once :
+  assert property (@(posedge clk) disable iff (rst) !double_free);
+
+  a_no_reuse :
+  assert property (@(posedge clk) disable iff (rst) !reuse);
+
+endmodule
+
+bind flo_om flo_om_bank_inv #(
+    .MOD_PORTS(MOD_PORTS),
+    .CENTERS  (CENTERS),
+    .MODULES  (MODULES),
+    .CLASSES  (CLASSES)
+) u_flo_om_bank_inv (
+    .clk(clk),
+    .rst(rst)
+);
