@@ -49,6 +49,11 @@ module flo_im_store_inv #(
   a_no_reuse :
   assert property (@(posedge clk) disable iff (rst) !reuse);
 
+  a_release :
+  assert property (@(posedge clk) disable iff (rst)
+      flo_im_store.rel_vld == ((flo_im_store.cell_vld && !flo_im_store.cell_keep)
+      || flo_im_store.free_push));
+
 endmodule
 
 bind flo_im_store flo_im_store_inv #(
