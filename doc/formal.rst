@@ -4,7 +4,7 @@ Formal proofs
 The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
-two of them only to a bound, at C(2,2,2) with two classes, one unit at a
+four of them only to a bound, at C(2,2,2) with two classes, one unit at a
 time. Each unit has a harness in
 ``dv/formal`` that instantiates the unit, drives its inputs freely within the
 rules of its interface, keeps a shadow count of what has been sent and not yet
@@ -24,6 +24,8 @@ Harness             Unit                        Twin in the top-level tests
 ``fv_credit``       ``flo_credit``, both        ``flo_credit_chk``
 ``fv_om_tag``       ``flo_om_tag``              ``flo_om_tag_inv``
 ``fv_cm_bank``      ``flo_cm_bank``             ``flo_cm_bank_inv``
+``fv_im_store``     ``flo_im_store``            ``flo_im_store_inv``
+``fv_om_bank``      ``flo_om``                  ``flo_om_bank_inv``
 ==================  ==========================  ==============================
 
 Properties
@@ -45,13 +47,17 @@ queue's in-flight count equals their number.
 Nothing lost or duplicated. Each return network delivers every return exactly
 once, to its own destination, exactly two cycles after it was issued, with its
 own payload. The OM tag FIFO of each (port, class) returns every tag once and
-never overflows. A CM bank reads every stored cell once and never reuses the
-address of a cell that is still stored.
+never overflows. The IM queue store, a CM bank and an OM bank each read every
+stored cell once and never reuse the address of a cell that is still stored.
+In the OM a bank write always takes a free address and a release always frees
+a stored one.
 
 Order. A watched tag leaves the OM tag FIFO exactly when every tag pushed
 before it has left, with pushes of one cycle ordered by link. A watched cell
 leaves its CM location after every earlier cell of that location and before
-any later one.
+any later one. The same holds for a watched cell in its IM queue and, in the
+OM, for a watched cell in its (port, class) queue, from the bank write to the
+release of its address.
 
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
@@ -75,6 +81,8 @@ class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction
 return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    2 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    7 s
 CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    29 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    54 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    78 s
 ========================  =============  ============  ============  =================  ======  =====
 
 The dispatcher and CM bank proofs are bounded because no unbounded proof of
@@ -82,7 +90,15 @@ them finished. k-induction of the dispatcher at depth 8 was stopped after 11
 minutes in its last step, and at depth 2 its counts fail induction until the
 room of every candidate in the matching pipeline is stated as an invariant,
 which has not been written. abc pdr did not converge on either unit within 7
-minutes. The dispatcher bound covers reset, enqueues and the first grants
+minutes. The IM store and OM bank proofs are bounded for the same reason.
+Their bounds were set by run time, which grows about fourfold with every two
+cycles past 12 in the IM store. The IM store bound of 15 cycles covers seven
+enqueues and the dequeues between them, far from the 138 writes that address
+reuse needs. The OM bound of 16 cycles covers up to eight cells per link,
+half a bank. Because an OM bank hands out its lowest free address, a freed
+address is taken again within the bound, but a full bank is not reached. No induction invariant tying the free
+lists and the linked lists or the tag FIFOs to the used addresses has been
+written for either. The dispatcher bound covers reset, enqueues and the first grants
 with their charges and returns. Because the caps are free, it also covers a
 location or a class share at a small cap, but not at the default caps. The
 CM bank bound of 12 cycles does not reach address reuse, which needs 24
@@ -113,6 +129,18 @@ Abstractions
 6. The CM bank takes a write only while it holds fewer than ``CM_DEPTH``
    cells, and its scheduler picks only a location with a cell not yet
    picked.
+7. The cell store has no contents (``fv_ram_open.sv`` replaces
+   ``flo_ram_sp``), so a cell is known only by its address. The next-pointer
+   and free-address memories are kept.
+8. The IM store's environment follows the rules of ``flo_im_buf``: an
+   admission while the pending FIFO has room, a cell only in a write cycle
+   with an admission pending, a kept cell only while fewer than ``IM_DEPTH``
+   cells are stored, and a grant only in a write cycle to a queue with a cell
+   not yet granted.
+9. The OM receives error-free control words. Each link sends a head beat
+   followed by a tail beat in the next cycle. The credit rules upstream are
+   assumed as no write to a full bank and no tag FIFO overflow. Dequeues,
+   their class and the drop flag are free.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -121,6 +149,8 @@ top-level tests. The OM tag FIFO overflow is checked by ``flo_om_chk`` in the
 unit tests and by ``flo_om_tag_inv`` at the top level. The CM bank depth
 follows from the room checks of the dispatcher. The enqueue rules of the
 dispatcher are those of the IM bank and are not checked at the top level.
+The rules of the IM store are checked by ``flo_im_buf_chk`` and its range
+error, and the OM's room by its fatal count-range and tag-overflow flags.
 
 Helper invariants
 -----------------
@@ -133,13 +163,53 @@ to a waiting request, and in the dispatcher the queue counts, the member FIFO
 counts, the per-CM load and the output modules of a grant in its last stage
 against the shadow.
 
+End-to-end order
+----------------
+
+Order per (source, destination, class) is not proved as one property. It
+follows from the stage properties above and from three facts of the RTL that
+are not proved: the ingress port admits cells into the IM store in arrival
+order, every link is a fixed pipeline that carries at most one cell per slot
+in order, and a CM output sends the return of a cell in the read cycle that
+takes the cell from its CM bank.
+
+Let cells A and B of one (source, destination, class) arrive in that order.
+Both enter the same IM queue, which is a FIFO, so B is read and granted in a
+later slot than A (IM queue order). Two cases follow.
+
+1. A still has a copy in a CM when B is granted. The queue's in-flight count
+   is then not zero, so both copies go to the queue's pinned CM (one CM per
+   queue). They travel on the same link from the source IM, so they reach the
+   same CM bank location in grant order, and the bank reads A first (CM bank
+   order). The CM output sends both on its one link to the destination OM, so
+   A is written to its OM bank and its tag pushed first (link order). The
+   (port, class) tag FIFO then pops A before B (tag FIFO order and OM bank
+   order).
+2. Every copy of A has returned when B is granted. A return is sent when the
+   copy leaves its CM bank, and returns arrive exactly once after a fixed
+   two cycles (return delivery), so A left the CM bank before B was granted.
+   Its CM to OM latency is fixed, while B still needs the IM to CM link, at
+   least one slot in the CM bank and the same CM to OM latency. A's tag is
+   therefore pushed in an earlier cycle than B's, and the tag FIFO pops A
+   first.
+
+A queue pinned to one CM cannot overtake itself because its cells share one
+link, one CM location and one CM to OM link, each of which keeps order. The
+pin changes only while nothing of the queue is in any CM, which is case 2.
+For multicast, the argument holds per member OM, and the OM writes a copy to
+every member port's bank with one tag per (port, class) in the same cycle.
+
+A whole-fabric proof with a watched pair of cells has not been attempted. The
+fabric's cell memories would have to be removed as in abstraction 7 in every
+stage, and the unit proofs above already stop at 12 to 16 cycles, well short
+of the 27 cycles that a class-0 cell needs on average through the fabric at
+C(2,2,2) in the top-level tests.
+
 Not proved
 ----------
 
-Order from source to destination is not proved as one property. It follows
-from the one-CM invariant, from FIFO order in the CM bank and in the OM tag
-FIFO, and from the equal latency of all links, which is a property of the
-link registers and is not proved. The IM bank (its linked lists, free lists
-and admission) and the OM bank are not in any proof, nor is the ECC drop path.
-End-to-end order and exactly-once delivery are checked in simulation against
-the reference model.
+Order from source to destination is argued above and not proved as one
+property. The IM bank's admission (``flo_im_adm``) and checks
+(``flo_im_check``), the OM's arrival decoding and read path, and the ECC drop
+path are in no proof. End-to-end order and exactly-once delivery are checked
+in simulation against the reference model.
