@@ -68,19 +68,20 @@ Results
 -------
 
 Times are wall-clock times of ``make formal`` with Yosys 0.69 on the
-development machine, which was shared with other jobs. A bounded proof covers
-the given number of cycles from reset.
+development machine, which was shared with other jobs. The whole target took
+about four minutes on two cores. A bounded proof covers the given number of
+cycles from reset.
 
 ========================  =============  ============  ============  =================  ======  =====
 Property                  Scope          Abstraction   Engine        Depth              Result  Time
 ========================  =============  ============  ============  =================  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    86 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    86 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    66 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    66 s
 CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
-return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    2 s
-tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    7 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    29 s
+return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    1 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    5 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    32 s
 IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    54 s
 OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    78 s
 ========================  =============  ============  ============  =================  ======  =====
@@ -90,15 +91,16 @@ them finished. k-induction of the dispatcher at depth 8 was stopped after 11
 minutes in its last step, and at depth 2 its counts fail induction until the
 room of every candidate in the matching pipeline is stated as an invariant,
 which has not been written. abc pdr did not converge on either unit within 7
-minutes. The IM store and OM bank proofs are bounded for the same reason.
-Their bounds were set by run time, which grows about fourfold with every two
-cycles past 12 in the IM store. The IM store bound of 15 cycles covers seven
+minutes. The IM store and OM bank proofs were run as bounded model checks
+only, with bounds set by run time, which grows about fourfold with every two
+cycles past 12 in the IM store. No induction invariant that ties the free
+list and the linked lists, or the tag FIFOs, to the used addresses has been
+proved for either. The IM store bound of 15 cycles covers up to seven
 enqueues and the dequeues between them, far from the 138 writes that address
 reuse needs. The OM bound of 16 cycles covers up to eight cells per link,
 half a bank. Because an OM bank hands out its lowest free address, a freed
-address is taken again within the bound, but a full bank is not reached. No induction invariant tying the free
-lists and the linked lists or the tag FIFOs to the used addresses has been
-written for either. The dispatcher bound covers reset, enqueues and the first grants
+address is taken again within the bound, but a full bank is not reached.
+The dispatcher bound covers reset, enqueues and the first grants
 with their charges and returns. Because the caps are free, it also covers a
 location or a class share at a small cap, but not at the default caps. The
 CM bank bound of 12 cycles does not reach address reuse, which needs 24
