@@ -95,7 +95,11 @@ minutes. The IM store and OM bank proofs were run as bounded model checks
 only, with bounds set by run time, which grows about fourfold with every two
 cycles past 12 in the IM store. No induction invariant that ties the free
 list and the linked lists, or the tag FIFOs, to the used addresses has been
-proved for either. The IM store bound of 15 cycles covers up to seven
+proved for either. For the OM, such invariants were written (the free
+address of every bank, the tag FIFO ring, and one holder per used address
+among the live tags, the pending pushes and the pending releases), but
+k-induction with them at depth 3 was stopped undecided after 10 minutes in
+the induction step, so they are not part of the harness. The IM store bound of 15 cycles covers up to seven
 enqueues and the dequeues between them, far from the 138 writes that address
 reuse needs. The OM bound of 16 cycles covers up to eight cells per link,
 half a bank. Because an OM bank hands out its lowest free address, a freed
