@@ -131,6 +131,14 @@ module flo_im_queue #(
       assign mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES] = heads;
       assign copies = (tq >= UC_BASE) ? count_ones(heads[take_class*MODULES+:MODULES]) : 1;
 
+      // status of this bank, gathered before it joins the others
+      wire [QUEUES-1:0] nonempty;
+      wire [QUEUES-1:0] two;
+      wire [QUEUES-1:0] free;
+      wire [QUEUES-1:0] held;
+      wire [QUEUES-1:0] avoid;
+      wire [QUEUES*CENTERS-1:0] pin;
+
       for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
         localparam integer CLS = q % CLASSES;
         localparam MC = (q >= UC_QUEUES);
@@ -183,16 +191,23 @@ module flo_im_queue #(
           end
         end
 
-        assign q_nonempty[IDX] = count_reg != 0;
-        assign q_two[IDX] = count_reg > 1;
-        assign q_free[IDX] = inflight_reg == 0;
-        assign q_held[IDX] = held_reg;
-        assign q_avoid[IDX] = avoid_reg;
+        assign nonempty[q] = count_reg != 0;
+        assign two[q] = count_reg > 1;
+        assign free[q] = inflight_reg == 0;
+        assign held[q] = held_reg;
+        assign avoid[q] = avoid_reg;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_pin
-          assign q_pin[IDX*CENTERS+j] = pin_reg == j;
+          assign pin[q*CENTERS+j] = pin_reg == j;
         end
 
       end
+
+      assign q_nonempty[a*QUEUES+:QUEUES] = nonempty;
+      assign q_two[a*QUEUES+:QUEUES] = two;
+      assign q_free[a*QUEUES+:QUEUES] = free;
+      assign q_held[a*QUEUES+:QUEUES] = held;
+      assign q_avoid[a*QUEUES+:QUEUES] = avoid;
+      assign q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS] = pin;
     end
   endgenerate
 
