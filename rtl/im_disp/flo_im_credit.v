@@ -62,6 +62,12 @@ module flo_im_credit #(
       wire [LOAD_W-1:0] return_copies;
       reg  [LOAD_W-1:0] load_reg;
 
+      // room flags of this center module, gathered before they join the others
+      wire [CLASSES*PORTS-1:0] room1_uc;
+      wire [CLASSES*PORTS-1:0] room2_uc;
+      wire [CLASSES*MODULES-1:0] room1_mc;
+      wire [CLASSES*MODULES-1:0] room2_mc;
+
       for (o = 0; o < MODULES; o = o + 1) begin : g_om
         localparam integer ENTRY = j * MODULES + o;
         wire [RET_CI_W-1:0] payload = ret_payload[ENTRY*RET_CI_W+:RET_CI_W];
@@ -119,16 +125,16 @@ module flo_im_credit #(
 
           // room for one more cell, and for two
           if (LOC_MC) begin : g_mc
-            localparam integer FLAG = (j * CLASSES + LOC_CLASS) * MODULES + o;
-            assign cred1_mc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+            localparam integer FLAG = LOC_CLASS * MODULES + o;
+            assign room1_mc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
-            assign cred2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+            assign room2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap)
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
           end else begin : g_uc
-            localparam integer FLAG = (j * CLASSES + LOC_CLASS) * PORTS + o * MOD_PORTS + LOC_PORT;
-            assign cred1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+            localparam integer FLAG = LOC_CLASS * PORTS + o * MOD_PORTS + LOC_PORT;
+            assign room1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
-            assign cred2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+            assign room2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap)
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
           end
         end
@@ -160,6 +166,10 @@ module flo_im_credit #(
       end
 
       assign load[j*LOAD_W+:LOAD_W] = load_reg;
+      assign cred1_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = room1_uc;
+      assign cred2_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = room2_uc;
+      assign cred1_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room1_mc;
+      assign cred2_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room2_mc;
       assign load_zero[j] = load_reg == 0;
     end
   endgenerate
