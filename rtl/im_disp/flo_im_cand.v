@@ -68,24 +68,29 @@ module flo_im_cand #(
         wire [CENTERS-1:0] credit_here;
         wire [CENTERS-1:0] pin_here = q_pin[Q*CENTERS+:CENTERS];
 
+        wire [CENTERS-1:0] room1;
+        wire [CENTERS-1:0] room2;
+
         if (e < PORTS) begin : g_uc
           assign base[e] = q_nonempty[Q] && !q_held[Q];
           assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
-            assign cred1[e*CENTERS+j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
-            assign cred2[e*CENTERS+j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
+            assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
+            assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
           end
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
           assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
           assign oms[e*MODULES+:MODULES] = omset;
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
-            assign cred1[e*CENTERS+j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
-            assign cred2[e*CENTERS+j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
+            assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
+            assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
           end
         end
 
-        assign credit_here = cred1[e*CENTERS+:CENTERS] & cm_enable;
+        assign cred1[e*CENTERS+:CENTERS] = room1;
+        assign cred2[e*CENTERS+:CENTERS] = room2;
+        assign credit_here = room1 & cm_enable;
         assign free[e] = q_free[Q];
         assign two[e] = q_two[Q];
         assign avoid[e] = q_avoid[Q];
