@@ -191,7 +191,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints. |
 | Equivalence of the routed flo_im_disp and flo_im_buf | no answer within 1,800 s. |
-| Verilator lint runs only at C(4,4,4) | `flo_im_disp` alone now lints at C(8,8,8) in 284 s of CPU and 1.4 GB, measured before the candidate block's credit flags were gathered per queue. Its cost had grown with the square of the queue count, because Verilator walked the whole status and credit vectors once for every bit the candidate blocks read, and the queue and credit blocks now drive those vectors one bank or center module at a time. That is still most of the five minutes a CI run can give, and the top level holds eight dispatchers, so `flo_top` is not linted at full size. A full-size run of it was stopped after 68 s of CPU with no result. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
+| Verilator lint runs only at C(4,4,4) | `flo_im_disp` alone now lints at C(8,8,8) in 241 s of CPU and 1.4 GB, and at m = 8 with four center modules in 155 s (342 s before). Its cost had grown with the square of the queue count, because Verilator walked the whole status and credit vectors once for every bit the candidate blocks read, and the queue and credit blocks now drive those vectors one bank or center module at a time. That is still most of the five minutes a CI run can give, and the top level holds eight dispatchers, so `flo_top` is not linted at full size. A full-size run of it was stopped after 68 s of CPU with no result. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. The ECC cover points are not hit, because the coverage runs do not include the ECC tests. |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.985 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.978 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.985 at lag 0. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
