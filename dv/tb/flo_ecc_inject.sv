@@ -46,8 +46,9 @@ module flo_ecc_tap #(
 
   initial begin
     string me;
+    // %m in Verilator also names the block of this initial, so cut at the tap's own name
     me = $sformatf("%m");
-    bank = me.substr(0, me.len() - 9);
+    bank = me.substr(0, find(me, ".ecc_tap") - 1);
     stage = -1;
     if (find(me, ".u_im_buf.") >= 0) begin
       stage = 0;
