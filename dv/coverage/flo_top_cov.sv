@@ -28,8 +28,8 @@ module flo_top_cov #(
     input logic [MOD_PORTS*MODULES*16-1:0] out_latency,
     input logic [MOD_PORTS*MODULES-1:0] out_flush,
     input logic [MOD_PORTS*MODULES-1:0] out_poison,
-    input logic [MOD_PORTS*MODULES-1:0] ecc_single_vld,
-    input logic [MOD_PORTS*MODULES-1:0] ecc_double_vld,
+    input logic ecc_single,
+    input logic ecc_double,
     input logic [CENTERS-1:0] fence_req,
     input logic [CENTERS-1:0] fence_status,
     input logic [CENTERS-1:0] draining,
@@ -124,9 +124,9 @@ module flo_top_cov #(
   c_room_drop :
   cover property (disable iff (rst) |in_room_drop);
   c_ecc_single :
-  cover property (disable iff (rst) |ecc_single_vld);
+  cover property (disable iff (rst) ecc_single);
   c_ecc_double :
-  cover property (disable iff (rst) |ecc_double_vld);
+  cover property (disable iff (rst) ecc_double);
   c_poison_drop :
   cover property (disable iff (rst) |out_poison);
 
@@ -172,6 +172,8 @@ module flo_top_cov #(
 
 endmodule
 
+// an unknown name in the connections below would bind a new, undriven net
+`default_nettype none
 bind flo_top flo_top_cov #(
     .MOD_PORTS(MOD_PORTS),
     .CENTERS  (CENTERS),
@@ -201,11 +203,12 @@ bind flo_top flo_top_cov #(
     .out_latency   (out_latency),
     .out_flush     (out_flush),
     .out_poison    (out_poison),
-    .ecc_single_vld(ecc_single_vld),
-    .ecc_double_vld(ecc_double_vld),
+    .ecc_single    (|bank_ecc_single || |report_single),
+    .ecc_double    (|bank_ecc_double || |report_double),
     .fence_req     (fence_req),
     .fence_status  (fence_status),
     .draining      (draining),
     .flush_req     (flush_req),
     .commit_vld    (commit_vld)
 );
+`default_nettype wire
