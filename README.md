@@ -124,7 +124,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.4% of lines, 95.1% of branches, 29 of 32 cover points (the three ECC points not hit) | 90% | `make coverage` |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.5% of lines, 96.1% of branches, 32 of 32 cover points, 438 s with two jobs | 90% | `make coverage JOBS=2` |
 | formal proofs at C(2,2,2), two classes | 7 properties pass, 2 of them bounded at 10 and 12 cycles | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 6 proved equivalent, 1 open, none waived | 30 rows, at most 2 waived | `make mutants` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
@@ -192,7 +192,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints. |
 | Equivalence of the routed flo_im_disp and flo_im_buf | no answer within 1,800 s. |
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint, where its queue, credit, match and candidate blocks take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
-| Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. The ECC cover points are not hit, because the coverage runs do not include the ECC tests. |
+| Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.985 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.978 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.985 at lag 0. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | Paused pairs can take a whole class share of an IM bank | With the fixed `IM_LOC_CAP` of 16, eight paused pairs of one class fed from one input module close that class's share, and other flows of the class from those inputs lose up to 66% (`pause_flows.hard.c444`). `pool_cap_pause` gives the other flow 0.973 of offered against 0.99. A CM crosspoint bank can be closed the same way (S12). A threshold that shrinks with the free share cut the loss to 20% but was not adopted (S11). |
