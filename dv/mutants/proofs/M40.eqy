@@ -10,9 +10,8 @@ chparam -set MOD_PORTS 2 -set CENTERS 2 -set MODULES 2 -set CLASSES 2 flo_im_dis
 prep -top flo_im_disp
 memory_map
 
-[strategy sby]
-use sby
-engine smtbmc yices
+[strategy sat]
+use sat
 depth 1
 
 [collect *]
