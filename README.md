@@ -126,7 +126,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.5% of lines, 96.1% of branches, 32 of 32 cover points, 438 s with two jobs | 90% | `make coverage JOBS=2` |
 | formal proofs at C(2,2,2), two classes | 7 properties pass, 2 of them bounded at 10 and 12 cycles | | `make formal` (`doc/formal.rst`) |
-| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 6 proved equivalent, 1 open, none waived | 30 rows, at most 2 waived | `make mutants` |
+| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
 
@@ -199,6 +199,6 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
-| Mutant M40 | survives its test. It changes the default of a loop variable that the loop sets for every link, so it is believed equivalent, but this is not proved. Six other rows are proved equivalent on modules at C(2,2,2). Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
+| Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
 | The netlist test was not re-run after the ECC tests joined the testbench | The testbench now leaves them out of a netlist build. |
 | Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
