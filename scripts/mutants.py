@@ -38,6 +38,8 @@ PROVED = "dv/mutants/equivalent.txt"
 PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 ROW_LIMIT_S = 240
+# an equivalence proof takes up to a few minutes of CPU and shares the machine with the mutant runs
+PROOF_LIMIT_S = 600
 TARGET_LIMIT_S = 1200
 WATCHDOG_MARGIN = 1000
 ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
@@ -308,7 +310,7 @@ def prove(row, build, proof, deadline):
     with open(os.path.join(work, name), "w") as handle:
         handle.write(text)
     tool = "eqy" if name.endswith(".eqy") else "sby"
-    seconds = min(ROW_LIMIT_S, deadline - time.time())
+    seconds = min(PROOF_LIMIT_S, deadline - time.time())
     if seconds <= 0:
         return row, "FAIL", "not run, wall-clock limit of the target reached"
     try:
