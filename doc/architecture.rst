@@ -103,9 +103,61 @@ A location with k cells uses ``max(0, k - 1)`` pool cells. It may take one
 more cell when it is empty, or when it holds fewer than ``1 + LOC_CAP`` cells,
 the bank's pool is not full and its class uses less than ``CLASS_CAP`` of the
 pool. The caps are registers per stage, used as ``min(value, share)``. By
-default ``CLASS_CAP`` is the class share. ``LOC_CAP`` is 16 in the IM, which
-covers the availability loop of one location at line rate while leaving most
-of the class share to other locations, and the class share in the CM and OM.
+default ``CLASS_CAP`` is the class share in every stage and ``LOC_CAP`` is the
+class share in the OM. The IM and CM location caps are set by the pause limit
+below.
+
+Location caps under pause
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A location whose (port, class) is paused keeps every cell it takes, and up to
+``PAUSE_PAIRS`` (8) pairs may be paused at once. All eight can be of one
+class and fed by one module input, so one IM bank can hold eight parked
+locations of a class beside a location of the same class that still moves.
+The caps must leave that location its loop at line rate in every such
+placement, whatever the order in which the parked locations filled.
+
+In the IM, ``LOC_CAP`` defaults to ``IM_CLASS_SHARE / (PAUSE_PAIRS + 1)``
+rounded down, which is 7. Eight parked locations then hold at most 56 of the
+64 cells of the class share, and the 8 left cover a ninth location up to its
+own cap. Seven pool cells cover the availability loop of one location at line
+rate. A cell is released at its dispatch read about 10 cycles after its
+header is accepted, and the bits reach the upstream scheduler
+``AVAIL_LAG + UPSTREAM_LAG`` (5) cycles late, so 4 or 5 cells of a line-rate
+location are accounted for when the scheduler decides, against a location bit
+that stays 1 up to ``1 + LOC_CAP - K`` (5) cells.
+
+The cap is fixed rather than a function of the free class share. A location
+that fills while its class is empty keeps its cells when the class fills
+later, so under any rule that lets a lone location take more than 7 pool
+cells, eight locations parked one after another can leave the ninth less than
+7. A fixed cap needs no new logic in admission or in the availability bits,
+which already follow ``LOC_CAP``.
+
+The bound counts unicast locations. The multicast location of a class is
+parked as well while a member of one of its groups is paused, and nine
+parked locations at 7 pool cells leave a tenth only 1 cell beside its
+reserved cell. A lower cap of 6 would cover that case, at one cell less of
+margin in the line-rate loop.
+
+In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
+reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone
+in a crosspoint bank needs all of it, and no cap below the share per bank can
+leave room beside a parked location. IM b instead applies ``LOC_CAP`` to each
+of its CM locations (b, d, p) summed over all center modules. The location
+may take a pool cell in CM j only while the class-share and per-bank tests of
+CM j pass and its pool cells in all CMs together are below ``LOC_CAP`` (9 by
+default). The traffic of a CM location is bounded by the rate of port d, so
+one loop's worth of pool in total carries it at line rate however its queues
+are spread over the CMs, with one reserved cell in each CM besides. A paused
+pair whose queues were pinned to several CMs then holds 9 pool cells in all,
+not 9 in every CM, and fills the class share of at most one crosspoint bank.
+
+The sum is a registered count per location in ``flo_im_credit``, kept with
+the same charges and returns as the per-bank counts. It can be exceeded by
+the cells of one location charged to different CMs in the same cycle, at most
+``CENTERS - 1`` of them, which is harmless because the per-bank counts alone
+keep the CM banks from overflowing.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one

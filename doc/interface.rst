@@ -379,11 +379,11 @@ Offset      Name                   Access  Reset         Description
 0x0028      ``INT_STATUS``         RO      0             ``INT_RAW & INT_ENABLE``
 0x0030      ``ERR_LOG``            RW      0             first error, any write clears it
 0x0040      ``FATAL_STATUS``       W1C     0             sticky fatal causes
-0x0100      ``IM_LOC_CAP``         RW      16            pool cells a location of an IM bank may hold
+0x0100      ``IM_LOC_CAP``         RW      7             pool cells a location of an IM bank may hold
 0x0110+4p   ``IM_CLASS_CAP[p]``    RW      64            pool cells class p may hold in an IM bank
-0x0120      ``CM_LOC_CAP``         RW      9             the same for a CM crosspoint bank
+0x0120      ``CM_LOC_CAP``         RW      9             pool cells a CM location may hold in all CMs together
 0x0130+4p   ``CM_CLASS_CAP[p]``    RW      9
-0x0140      ``OM_LOC_CAP``         RW      6             the same for an OM crosspoint bank
+0x0140      ``OM_LOC_CAP``         RW      6             pool cells a location of an OM crosspoint bank may hold
 0x0150+4p   ``OM_CLASS_CAP[p]``    RW      6
 0x0180+4p   ``QUANTUM[p]``         RW      256           DWRR quantum in bytes, p of 1 or more
 0x0200      ``FENCE_REQ``          RW      0             one bit per center module
@@ -409,7 +409,10 @@ writes. A cap is used as ``min(value, pool share of the stage)`` and takes
 effect for admissions from the cycle after the write. Caps should be changed
 only while no traffic is offered, because a lowered cap can break room
 already promised upstream and drop cells as ``ROOM_DROP``. ``IM_LOC_CAP``
-below ``K - 1`` disables rule a of the availability contract.
+below ``K - 1`` disables rule a of the availability contract. The defaults of
+``IM_LOC_CAP`` and ``CM_LOC_CAP`` leave room for the loop of a moving location
+beside eight paused pairs (design manual, Location caps under pause), and a
+higher value gives up that guarantee.
 
 ``INT_RAW`` bits, also used by ``INT_ENABLE`` and ``INT_STATUS``:
 
