@@ -94,6 +94,11 @@ localparam IM_LOC_CAP_RESET = 16;
 localparam CM_LOC_CAP_RESET = CM_CLASS_SHARE;
 localparam OM_LOC_CAP_RESET = OM_CLASS_SHARE;
 
+// IM locations that released no cell for a while, and their cap
+localparam PAUSE_PAIRS = 8;
+localparam IM_PARK_CAP = IM_CLASS_SHARE / (PAUSE_PAIRS + 2);
+localparam IM_MOVE_EPOCH = 16;
+
 // availability contract, see AVAIL_MARGIN in flo_im_buf
 localparam AVAIL_LAG = 3;
 

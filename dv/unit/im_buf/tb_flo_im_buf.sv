@@ -164,6 +164,8 @@ module tb_flo_im_buf;
   int unsigned cfg_stall_pct;
   bit cfg_ctl_double;
   bit cfg_sequential;
+  bit cfg_hot_only;
+  bit cfg_sticky_only;
   int unsigned next_queue[MOD_PORTS];
 
   // scoreboard state
@@ -182,6 +184,11 @@ module tb_flo_im_buf;
   int unsigned hot[MOD_PORTS][$];
   int last_start[MOD_PORTS][QUEUES];
   int unsigned written[MOD_PORTS];
+  bit moved[MOD_PORTS][QUEUES];
+  bit moved_last[MOD_PORTS][QUEUES];
+  int unsigned epoch;
+  int unsigned peak[MOD_PORTS][QUEUES];
+  int unsigned starts[MOD_PORTS][QUEUES];
 
   logic [QUEUES-1:0] seen_loc[MOD_PORTS][HISTORY];
   logic [CLASSES-1:0] seen_pool[MOD_PORTS][HISTORY];
@@ -256,11 +263,13 @@ module tb_flo_im_buf;
 
   function automatic bit loc_bit(input int unsigned a, input int unsigned q);
     return (count[a][q] == 0) ||
-        ((count[a][q] + MARGIN <= 1 + loc_cap_eff()) && pool_bit(a, class_of(q)));
+        ((count[a][q] + MARGIN <= 1 + loc_cap_eff())
+        && (moved[a][q] || count[a][q] + MARGIN <= 1 + IM_PARK_CAP) && pool_bit(a, class_of(q)));
   endfunction
 
   function automatic bit room(input int unsigned a, input int unsigned q);
     return (count[a][q] == 0) || ((count[a][q] <= loc_cap_eff())
+        && (moved[a][q] || moved_last[a][q] || count[a][q] <= IM_PARK_CAP)
         && (pool_used[a] < IM_POOL) && (class_used[a][class_of(q)] < class_cap_eff()));
   endfunction
 
@@ -352,6 +361,10 @@ module tb_flo_im_buf;
       for (int p = 0; p < CLASSES; p++) class_used[a][p] = 0;
       for (int q = 0; q < QUEUES; q++) begin
         count[a][q] = 0;
+        moved[a][q] = 0;
+        moved_last[a][q] = 0;
+        peak[a][q] = 0;
+        starts[a][q] = 0;
         list_len[a][q] = 0;
         ungranted[a][q] = 0;
         fifo[a][q].delete();
@@ -375,6 +388,7 @@ module tb_flo_im_buf;
     fatal_exp.delete();
     exp_valid   = 0;
     since_reset = 0;
+    epoch       = 0;
   endtask
 
   task automatic pick_hot();
@@ -586,6 +600,13 @@ module tb_flo_im_buf;
           count[a][rq]--;
         end
       end
+      // epoch flags of locations that released a cell
+      for (int q = 0; q < QUEUES; q++) begin
+        if (epoch == IM_MOVE_EPOCH - 1) moved_last[a][q] = moved[a][q];
+        moved[a][q] = (rel && rq == q) || (moved[a][q] && epoch != IM_MOVE_EPOCH - 1);
+        if (count[a][q] > peak[a][q]) peak[a][q] = count[a][q];
+      end
+
       if (pool_used[a] == IM_POOL) n_pool_full++;
       begin
         int unsigned total;
@@ -595,6 +616,7 @@ module tb_flo_im_buf;
       end
       if (phase == PHASE_READ) prev_last[a] = 0;
     end
+    epoch = (epoch == IM_MOVE_EPOCH - 1) ? 0 : epoch + 1;
   endtask
 
   // inputs for the next cycle
@@ -629,7 +651,7 @@ module tb_flo_im_buf;
         bit rule_b;
         if (cfg_sequential) begin
           q = next_queue[a];
-        end else if (hot[a].size() != 0 && chance(80)) begin
+        end else if (hot[a].size() != 0 && (cfg_hot_only || chance(80))) begin
           q = hot[a][rnd(hot[a].size())];
         end else begin
           q = rnd(QUEUES);
@@ -654,6 +676,7 @@ module tb_flo_im_buf;
           beat2_at[a].push_back(cycle + 1 + gap);
           next_start[a] = cycle + 2 + gap;
           last_start[a][q] = cycle;
+          starts[a][q]++;
           next_queue[a] = (q + 1) % QUEUES;
           n_start++;
           if (!legal) n_rogue++;
@@ -675,7 +698,7 @@ module tb_flo_im_buf;
           if (ungranted[a][sticky_queue[a]] != 0 && chance(cfg_sticky_pct)) begin
             q = sticky_queue[a];
             found = 1;
-          end else begin
+          end else if (!cfg_sticky_only) begin
             int unsigned start;
             start = rnd(QUEUES);
             for (int k = 0; k < QUEUES && !found; k++) begin
@@ -799,6 +822,8 @@ module tb_flo_im_buf;
     cfg_stall_pct = 10;
     cfg_ctl_double = 0;
     cfg_sequential = 0;
+    cfg_hot_only = 0;
+    cfg_sticky_only = 0;
   endtask
 
   task automatic expect_idle(input string name);
@@ -918,6 +943,92 @@ module tb_flo_im_buf;
     drain(200);
     expect_idle("control errors");
 
+    // parked locations of one class held to the park cap, a ninth still at line rate
+    begin
+      int unsigned parked;
+      int unsigned cls;
+      int unsigned ninth;
+      parked = (PORTS < PAUSE_PAIRS) ? PORTS : PAUSE_PAIRS;
+      cls = CLASSES - 1;
+      ninth = parked * CLASSES + cls;
+      int unsigned alone[MOD_PORTS];
+      set_defaults();
+      cfg_hot_only = 1;
+      cfg_sticky_only = 1;
+      cfg_sticky_pct = 100;
+      cfg_err_pct = 0;
+      cfg_drop_pct = 0;
+      cfg_stall_pct = 0;
+
+      // the ninth location alone, for reference
+      cfg_start_pct = 100;
+      cfg_grant_pct = 100;
+      do_reset(2);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        hot[a].delete();
+        hot[a].push_back(ninth);
+        sticky_queue[a] = ninth;
+      end
+      run(100);
+      for (int a = 0; a < MOD_PORTS; a++) starts[a][ninth] = 0;
+      run(1000);
+      for (int a = 0; a < MOD_PORTS; a++) alone[a] = starts[a][ninth];
+      drain(200);
+      expect_idle("one location");
+
+      cfg_start_pct = 90;
+      cfg_grant_pct = 0;
+      do_reset(2);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        hot[a].delete();
+        for (int k = 0; k < parked; k++) hot[a].push_back(k * CLASSES + cls);
+        sticky_queue[a] = ninth;
+      end
+      run(1000);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        for (int k = 0; k < parked; k++) begin
+          int unsigned q;
+          q = k * CLASSES + cls;
+          if (peak[a][q] > 1 + IM_PARK_CAP || peak[a][q] + MARGIN < 1 + IM_PARK_CAP)
+            fail($sformatf("bank %0d parked location %0d peaked at %0d cells", a, q, peak[a][q]));
+        end
+        hot[a].delete();
+        hot[a].push_back(ninth);
+      end
+      cfg_start_pct = 100;
+      cfg_grant_pct = 100;
+      run(100);
+      for (int a = 0; a < MOD_PORTS; a++) starts[a][ninth] = 0;
+      run(1000);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        if (100 * starts[a][ninth] < 99 * alone[a])
+          fail($sformatf("bank %0d beside %0d parked locations started %0d cells, %0d alone", a,
+                         parked, starts[a][ninth], alone[a]));
+      end
+      cfg_sticky_only = 0;
+      drain(1400);
+      expect_idle("parked locations");
+
+      // a location that releases cells may pass the park cap
+      do_reset(2);
+      cfg_start_pct = 100;
+      cfg_grant_pct = 40;
+      cfg_sticky_only = 1;
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        hot[a].delete();
+        hot[a].push_back(ninth);
+        sticky_queue[a] = ninth;
+      end
+      run(600);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        if (peak[a][ninth] <= 1 + IM_PARK_CAP)
+          fail($sformatf("bank %0d moving location peaked at %0d cells", a, peak[a][ninth]));
+      end
+      cfg_sticky_only = 0;
+      drain(1400);
+      expect_idle("moving location");
+    end
+
     $display("starts %0d rogue %0d refused %0d rule_b %0d dropped %0d sent %0d", n_start, n_rogue,
              n_refused, n_rule_b, n_drop, n_sent);
     $display("back_to_back %0d last_cell %0d enq_on_last %0d enq_at_done %0d", n_back_to_back,
@@ -926,8 +1037,12 @@ module tb_flo_im_buf;
     $display("single %0d double %0d ctl_double %0d map_double %0d preset_poison %0d", n_single,
              n_double, n_ctl_double, n_map_double, n_preset_poison);
     $display("early_write %0d", n_early_write);
+    // Without releases every location stops at the park cap, so a small bank with
+    // fewer locations than that takes to fill its pool is never full here.
+    if (QUEUES * IM_PARK_CAP >= IM_POOL && (n_pool_full == 0 || n_bank_full == 0))
+      fail("the pool or the bank was never full");
     if (n_refused == 0 || n_rule_b == 0 || n_back_to_back == 0 || n_last_cell == 0
-        || n_enq_on_last == 0 || n_enq_at_done == 0 || n_fresh_done == 0 || n_pool_full == 0 || n_bank_full == 0 || n_single == 0
+        || n_enq_on_last == 0 || n_enq_at_done == 0 || n_fresh_done == 0 || n_single == 0
         || n_double == 0 || n_ctl_double == 0 || n_drop == 0
         || n_map_double == 0 || n_preset_poison == 0 || n_early_write == 0) begin
       fail("a directed case was not reached");
