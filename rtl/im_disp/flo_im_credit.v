@@ -31,6 +31,7 @@ module flo_im_credit #(
   localparam POOL_W = $clog2(CM_POOL + 2);
   localparam CLS_W = $clog2(CM_CLASS_SHARE + 2);
   localparam LOAD_W = 16;
+  localparam TOTAL_W = $clog2(CENTERS * CM_CLASS_SHARE + 1);
   localparam integer USED_MAX_INT = CM_CLASS_SHARE + 1;
   localparam integer POOL_INT = CM_POOL;
   localparam integer SHARE_INT = CM_CLASS_SHARE;
@@ -54,6 +55,10 @@ module flo_im_credit #(
   endgenerate
 
   wire [CENTERS*MODULES*BANK_LOCS-1:0] fault;
+  wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_plus;
+  wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_minus;
+  wire [MODULES*BANK_LOCS-1:0] total_room1;
+  wire [MODULES*BANK_LOCS-1:0] total_room2;
   wire [CENTERS-1:0] load_fault;
 
   generate
@@ -93,6 +98,8 @@ module flo_im_credit #(
           wire [CLS_W-1:0] cls = cls_reg[LOC_CLASS*CLS_W+:CLS_W];
           wire [CAP_W-1:0] ccap = class_cap[LOC_CLASS*CAP_W+:CAP_W];
           wire [CAP_W-1:0] cls_wide = {{(CAP_W - CLS_W) {1'b0}}, cls};
+          wire room1 = total_room1[o*BANK_LOCS+l];
+          wire room2 = total_room2[o*BANK_LOCS+l];
 
           assign inc = charge_vld[j] && charge_om[ENTRY] && (charge_mc[j] == LOC_MC)
               && (chg_class == CLASS_ID) && (LOC_MC || (chg_port == PORT_ID));
@@ -102,6 +109,8 @@ module flo_im_credit #(
           // pool cells are the cells past the first
           assign plus[l] = inc && !dec && (used_reg != 0);
           assign minus[l] = dec && !inc && (used_reg > 1);
+          assign pool_plus[ENTRY*BANK_LOCS+l] = plus[l];
+          assign pool_minus[ENTRY*BANK_LOCS+l] = minus[l];
           assign fault[ENTRY*BANK_LOCS+l] = (inc && !dec && used_reg == USED_MAX)
               || (dec && !inc && used_reg == 0);
 
@@ -120,15 +129,15 @@ module flo_im_credit #(
           // room for one more cell, and for two
           if (LOC_MC) begin : g_mc
             localparam integer FLAG = (j * CLASSES + LOC_CLASS) * MODULES + o;
-            assign cred1_mc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+            assign cred1_mc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap) && room1
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
-            assign cred2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+            assign cred2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
           end else begin : g_uc
             localparam integer FLAG = (j * CLASSES + LOC_CLASS) * PORTS + o * MOD_PORTS + LOC_PORT;
-            assign cred1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap)
+            assign cred1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap) && room1
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
-            assign cred2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap)
+            assign cred2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
           end
         end
@@ -164,6 +173,33 @@ module flo_im_credit #(
     end
   endgenerate
 
+  // pool cells of each location summed over the center modules
+  generate
+    for (o = 0; o < MODULES; o = o + 1) begin : g_total
+      for (l = 0; l < BANK_LOCS; l = l + 1) begin : g_loc
+        wire [CENTERS-1:0] plus_bits;
+        wire [CENTERS-1:0] minus_bits;
+        reg [TOTAL_W-1:0] total_reg;
+        wire [CAP_W-1:0] total_wide = {{(CAP_W - TOTAL_W) {1'b0}}, total_reg};
+
+        for (j = 0; j < CENTERS; j = j + 1) begin : g_bit
+          assign plus_bits[j] = pool_plus[(j*MODULES+o)*BANK_LOCS+l];
+          assign minus_bits[j] = pool_minus[(j*MODULES+o)*BANK_LOCS+l];
+        end
+
+        // Cells of one location charged to several CMs in one cycle can pass
+        // the cap together. The per-bank counts still bound every CM bank.
+        always @(posedge clk) begin
+          if (rst) total_reg <= {TOTAL_W{1'b0}};
+          else total_reg <= total_reg + count_centers(plus_bits) - count_centers(minus_bits);
+        end
+
+        assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;
+        assign total_room2[o*BANK_LOCS+l] = total_wide + 1'b1 < loc_cap;
+      end
+    end
+  endgenerate
+
   assign fatal = |fault || |load_fault;
 
   function automatic class_plus;
@@ -175,6 +211,15 @@ module flo_im_credit #(
       for (i = 0; i < BANK_LOCS; i = i + 1) begin
         if (i % CLASSES == cls) class_plus = class_plus | bits[i];
       end
+    end
+  endfunction
+
+  function automatic [TOTAL_W-1:0] count_centers;
+    input [CENTERS-1:0] bits;
+    integer i;
+    begin
+      count_centers = {TOTAL_W{1'b0}};
+      for (i = 0; i < CENTERS; i = i + 1) count_centers = count_centers + bits[i];
     end
   endfunction
 

@@ -658,6 +658,41 @@ module tb_flo_im_disp;
           ));
   endtask
 
+  // one location fed from two banks holds one crosspoint share in all CMs together
+  task automatic test_location_sum();
+    int q;
+    int loc;
+    int pool;
+    int spread;
+    reset_dut();
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 0;
+    run(4);
+    q = uc(2, 1);
+    loc = loc_index(2, 0, 1);
+    for (int i = 0; i < 2 * CM_CLASS_SHARE; i++) offer(0, q);
+    run(80);
+    for (int i = 0; i < 2 * CM_CLASS_SHARE; i++) offer(1, q);
+    run(80);
+    pool = 0;
+    spread = 0;
+    for (int j = 0; j < CENTERS; j++) begin
+      if (occ[j][0][loc] > 1) begin
+        pool += occ[j][0][loc] - 1;
+        spread++;
+      end
+    end
+    check("location_sum", pool == cap_of(cm_loc_cap) && spread == 1
+          && pinned[0][q] != pinned[1][q], $sformatf(
+          "%0d pool cells in %0d CMs, queues on CM %0d and CM %0d",
+          pool,
+          spread,
+          pinned[0][q],
+          pinned[1][q]
+          ));
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 100;
+    drain(3000);
+  endtask
+
   task automatic test_hold();
     int q0;
     int q1;
@@ -782,6 +817,7 @@ module tb_flo_im_disp;
     test_pinned_free();
     test_placement();
     test_hold();
+    test_location_sum();
     test_stalled_link();
     test_repeat_queue();
     test_fence();
