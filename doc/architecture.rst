@@ -103,42 +103,58 @@ A location with k cells uses ``max(0, k - 1)`` pool cells. It may take one
 more cell when it is empty, or when it holds fewer than ``1 + LOC_CAP`` cells,
 the bank's pool is not full and its class uses less than ``CLASS_CAP`` of the
 pool. The caps are registers per stage, used as ``min(value, share)``. By
-default ``CLASS_CAP`` is the class share in every stage and ``LOC_CAP`` is the
-class share in the OM. The IM and CM location caps are set by the pause limit
-below.
+default ``CLASS_CAP`` is the class share in every stage, and ``LOC_CAP`` is 16
+in the IM, which covers the availability loop of one location at line rate,
+and the class share in the CM and OM. Two further limits, below, keep paused
+pairs from closing a class share.
 
 Location caps under pause
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A location whose (port, class) is paused keeps every cell it takes, and up to
 ``PAUSE_PAIRS`` (8) pairs may be paused at once. All eight can be of one
-class and fed by one module input, so one IM bank can hold eight parked
-locations of a class beside a location of the same class that still moves.
-The caps must leave that location its loop at line rate in every such
-placement, whatever the order in which the parked locations filled.
+class and fed by one module input. One IM bank can then hold eight parked
+unicast locations of the class, and its multicast location of the class when
+a member of one of its groups is paused, beside a location of the same class
+that still moves. The limits must leave that location its loop at line rate
+whatever the order in which the others were parked.
 
-In the IM, ``LOC_CAP`` defaults to ``IM_CLASS_SHARE / (PAUSE_PAIRS + 1)``
-rounded down, which is 7. Eight parked locations then hold at most 56 of the
-64 cells of the class share, and the 8 left cover a ninth location up to its
-own cap. Seven pool cells cover the availability loop of one location at line
-rate. A cell is released at its dispatch read about 10 cycles after its
+An IM location is moving when it released a cell (a dispatch read) in the
+current epoch of ``IM_MOVE_EPOCH`` (16) cycles or in the one before. A
+location that is not moving may hold at most ``IM_PARK_CAP`` pool cells,
+which is ``IM_CLASS_SHARE / (PAUSE_PAIRS + 2)`` rounded down, or 6. A moving
+location keeps ``LOC_CAP``. Nine parked locations of a class then hold at
+most 54 of the 64 pool cells of its share. Of the 10 left, a moving location
+can take 7 under the K-cell margin of ``avail_pool`` (K is 3, interface
+specification), and more with the cells in flight. This covers its
+availability loop at line rate. A cell is released about 10 cycles after its
 header is accepted, and the bits reach the upstream scheduler
 ``AVAIL_LAG + UPSTREAM_LAG`` (5) cycles late, so 4 or 5 cells of a line-rate
-location are accounted for when the scheduler decides, against a location bit
-that stays 1 up to ``1 + LOC_CAP - K`` (5) cells.
+location are accounted for when the scheduler decides.
 
-The cap is fixed rather than a function of the free class share. A location
-that fills while its class is empty keeps its cells when the class fills
-later, so under any rule that lets a lone location take more than 7 pool
-cells, eight locations parked one after another can leave the ninth less than
-7. A fixed cap needs no new logic in admission or in the availability bits,
-which already follow ``LOC_CAP``.
+The cap depends on whether a location releases cells because no rule on pool
+counts alone can tell a parked location from a moving one. A location that
+fills while its class is empty keeps its cells when the class fills later, so
+under any such rule that lets a lone location take more than 6 pool cells,
+locations parked one after another leave the last less than they took
+themselves. A fixed cap of 7 for every location met the pause placement at
+C(4,4,4) but lowered the delivered share of the uniform 0.95 load at that
+size from 0.984 to 0.979, because locations that wait for CM credit under
+load need more than 8 cells.
 
-The bound counts unicast locations. The multicast location of a class is
-parked as well while a member of one of its groups is paused, and nine
-parked locations at 7 pool cells leave a tenth only 1 cell beside its
-reserved cell. A lower cap of 6 would cover that case, at one cell less of
-margin in the line-rate loop.
+Each location has two flag registers. The first is set by a release and
+cleared at the end of every epoch, and the second takes the first's value
+there. The availability bits use the first flag and admission uses either, so
+a bit given just before the end of an epoch still finds its room when its
+cell arrives, at most ``AVAIL_LAG + UPSTREAM_LAG + 1`` cycles later. The
+flags are read beside the location counts and need no adder.
+
+A location stops counting as moving at most 32 cycles after its last release.
+Only the cells it takes in that time, or held before it, can exceed the park
+cap. A pair that is paused while its flows are slow, as in the pause tests,
+stops with a cell or two in each IM location. A pair fed near line rate until
+its CM and OM locations fill can keep up to ``LOC_CAP`` pool cells in the IM,
+and the bound above does not hold for it.
 
 In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
 reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone

@@ -149,7 +149,10 @@ may use it.
 * ``avail_pool[g,p]`` is 1 when the pool of bank g has at least K free cells
   and class p is at least K cells below its class cap.
 * A location bit is 1 when the location is empty, or when it holds at most
-  ``1 + LOC_CAP - K`` cells and ``avail_pool`` of its class is 1.
+  ``1 + LOC_CAP - K`` cells and ``avail_pool`` of its class is 1. A location
+  that released no cell in the current epoch must also hold at most
+  ``1 + IM_PARK_CAP - K`` cells (4 by default). The design manual gives the
+  epochs and ``IM_PARK_CAP`` (Location caps under pause).
 
 The upstream scheduler may start a cell (have its first beat accepted) in
 cycle t under either rule below, where s is a cycle with
@@ -379,7 +382,7 @@ Offset      Name                   Access  Reset         Description
 0x0028      ``INT_STATUS``         RO      0             ``INT_RAW & INT_ENABLE``
 0x0030      ``ERR_LOG``            RW      0             first error, any write clears it
 0x0040      ``FATAL_STATUS``       W1C     0             sticky fatal causes
-0x0100      ``IM_LOC_CAP``         RW      7             pool cells a location of an IM bank may hold
+0x0100      ``IM_LOC_CAP``         RW      16            pool cells a location of an IM bank may hold
 0x0110+4p   ``IM_CLASS_CAP[p]``    RW      64            pool cells class p may hold in an IM bank
 0x0120      ``CM_LOC_CAP``         RW      9             pool cells a CM location may hold in all CMs together
 0x0130+4p   ``CM_CLASS_CAP[p]``    RW      9
@@ -409,10 +412,7 @@ writes. A cap is used as ``min(value, pool share of the stage)`` and takes
 effect for admissions from the cycle after the write. Caps should be changed
 only while no traffic is offered, because a lowered cap can break room
 already promised upstream and drop cells as ``ROOM_DROP``. ``IM_LOC_CAP``
-below ``K - 1`` disables rule a of the availability contract. The defaults of
-``IM_LOC_CAP`` and ``CM_LOC_CAP`` leave room for the loop of a moving location
-beside eight paused pairs (design manual, Location caps under pause), and a
-higher value gives up that guarantee.
+below ``K - 1`` disables rule a of the availability contract.
 
 ``INT_RAW`` bits, also used by ``INT_ENABLE`` and ``INT_STATUS``:
 
