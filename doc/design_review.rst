@@ -155,11 +155,13 @@ now in the design or the reason for none, and the test or run that covers it.
        ``LOC_CAP`` equalled ``CLASS_CAP``, and throttles other flows of its
        class from the same input.
      - serious
-     - IM ``LOC_CAP`` defaults to 16, a loop's worth, leaving most of the
-       64-cell share to other locations.
-     - top-level tests ``pool_cap_pause`` (the other flow gets 0.973 of
-       offered against 0.99) and ``pause_flows.hard.c444`` (a 66% change
-       against 1%), both known issues, so the fix is not sufficient
+     - IM ``LOC_CAP`` defaults to 16, a loop's worth. A location that
+       released no cell in the current or last epoch of 16 cycles is held
+       to ``IM_PARK_CAP`` (6) pool cells, so nine parked locations of a
+       class leave 10 of its 64 (design manual, Location caps under pause).
+     - top-level tests ``pool_cap_pause`` and ``pause_flows.hard.c444``,
+       figures in the README, and im_buf unit case of eight parked
+       locations beside a line-rate one
    * - S5
      - Two passes of m serial steps each need 8 cycles at m/4 steps per cycle,
        which would lengthen the IM-CM credit loop past its 10 credits.
@@ -257,13 +259,10 @@ now in the design or the reason for none, and the test or run that covers it.
        class-2 flow from port 0 to port 40 at 50% of line rate drops to that
        rate, where the requirements allow a change of less than 1%.
      - serious
-     - The threshold was not adopted, so the fixed cap of S4 stands, under
-       which the same bursts close the whole class share. Proposed for a
-       later rule: keep a class reserve R of one availability loop (about 8 cells) that
-       a location may use only while its queue has been granted within the
-       last ``HOLD_SLOTS`` slots. A parked location then takes a pool cell
-       only while u is below ``(F - R) >> 1``, and the availability bits
-       apply the same margin.
+     - The threshold was not adopted. The park cap of S4 holds each parked
+       location to 6 pool cells whatever the order of filling. A burst that
+       still arrives in the 32 cycles after the last release of its
+       location is not covered and can keep up to ``LOC_CAP``.
      - top-level test to be written at C(4,4,4): eight class-2 pairs paused
        in turn beside a 50% class-2 flow from the same input, against the
        same seed without pause
@@ -279,11 +278,12 @@ now in the design or the reason for none, and the test or run that covers it.
        storage section, and with eight such pairs, one per OM, every class-2
        flow of IM 0 is limited in the same way.
      - serious
-     - Place a free queue on the CM where its CM location (IM, port, class)
-       already holds cells, if there is one. A paused pair then fills one
-       CM only, and the hold rule moves other flows off it. The traffic of
-       one location is bounded by one output port, which one link can
-       carry.
-     - top-level test to be written at C(4,4,4): the case above with a
-       line-rate class-2 flow to a port of the same OM, against the same
-       seed without pause
+     - ``CM_LOC_CAP`` applies to the pool cells of a CM location summed
+       over all CMs, kept per location by IM b. The paused pair then holds
+       9 pool cells in all and fills one crosspoint bank at most, and the
+       hold rule moves other flows off it. The traffic of one location is
+       bounded by one output port, so one loop's worth in total carries it.
+     - dispatcher unit test ``location_sum`` at m = 4, 8 and 16. Top-level
+       test to be written at C(4,4,4): the case above with a line-rate
+       class-2 flow to a port of the same OM, against the same seed without
+       pause
