@@ -156,6 +156,11 @@ stops with a cell or two in each IM location. A pair fed near line rate until
 its CM and OM locations fill can keep up to ``LOC_CAP`` pool cells in the IM,
 and the bound above does not hold for it.
 
+The park cap also holds a queue that waits 16 to 32 cycles or more for a
+grant, for example while the hold rule moves it to another CM, until it is
+granted again. At C(4,4,4) this lowered the throughput of the unbalanced
+load at w = 1 (``unbalanced.w100.c444``) from 0.976 to 0.960.
+
 In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
 reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone
 in a crosspoint bank needs all of it, and no cap below the share per bank can
@@ -170,10 +175,10 @@ pair whose queues were pinned to several CMs then holds 9 pool cells in all,
 not 9 in every CM, and fills the class share of at most one crosspoint bank.
 
 The sum is a registered count per location in ``flo_im_credit``, kept with
-the same charges and returns as the per-bank counts. It can be exceeded by
-the cells of one location charged to different CMs in the same cycle, at most
-``CENTERS - 1`` of them, which is harmless because the per-bank counts alone
-keep the CM banks from overflowing.
+the same charges and returns as the per-bank counts. Grants of one location
+to different CMs in the same slot, or still in the dispatcher pipeline, can
+take it a few cells past the cap. This is harmless because the per-bank
+counts alone keep the CM banks from overflowing.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one
