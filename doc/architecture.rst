@@ -158,8 +158,10 @@ and the bound above does not hold for it.
 
 The park cap also holds a queue that waits 16 to 32 cycles or more for a
 grant, for example while the hold rule moves it to another CM, until it is
-granted again. At C(4,4,4) this lowered the throughput of the unbalanced
-load at w = 1 (``unbalanced.w100.c444``) from 0.976 to 0.960.
+granted again. At C(4,4,4) the park cap lowered the throughput of the
+unbalanced load at w = 1 (``unbalanced.w100.c444``) from 0.976 to 0.960, and
+to 0.969 with an epoch of 64 cycles, which was not adopted because it widens
+the window of the previous paragraph to 128 cycles.
 
 In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
 reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone
