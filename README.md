@@ -107,7 +107,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
-| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.978 to 0.985 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), listed below |
+| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.981 to 0.991 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), listed below |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.959, 0.958, 0.951, 0.954, 0.976 | 0.92 | `make test` (`unbalanced.*.c444`) |
 | unbalanced traffic, C(4,4,4), 20,000 cycles | 0.982, 0.978, 0.959, 0.956, 0.978, slowest flow at w = 1 0.974 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`) |
@@ -194,7 +194,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Verilator lint runs only at C(4,4,4) | At C(8,8,8) the dispatcher does not fit. `flo_im_disp` alone ran past 20 minutes of Verilator lint, where its queue, credit, match and candidate blocks take 89, 34, 30 and 11 s of CPU. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. The ECC cover points are not hit, because the coverage runs do not include the ECC tests. |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
-| Uniform load 0.95 below 0.99 in short runs when m = n | 0.985 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.978 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.985 at lag 0. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
+| Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.991 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.978, 0.984 and 0.985. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | A pair paused while fed near line rate can still keep `IM_LOC_CAP` pool cells | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, which brings `pause_flows.hard.c444` to 0.056% and `pool_cap_pause` to 1.005 of offered. Cells a location takes in the 32 cycles after its last release are not bounded by that cap, so bursts into pairs as they are paused (S11) are not covered. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 (limit 0.92), and summing `CM_LOC_CAP` over the center modules lowered `uniform` from 0.985 to 0.983. |
 | A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
