@@ -103,9 +103,84 @@ A location with k cells uses ``max(0, k - 1)`` pool cells. It may take one
 more cell when it is empty, or when it holds fewer than ``1 + LOC_CAP`` cells,
 the bank's pool is not full and its class uses less than ``CLASS_CAP`` of the
 pool. The caps are registers per stage, used as ``min(value, share)``. By
-default ``CLASS_CAP`` is the class share. ``LOC_CAP`` is 16 in the IM, which
-covers the availability loop of one location at line rate while leaving most
-of the class share to other locations, and the class share in the CM and OM.
+default ``CLASS_CAP`` is the class share in every stage, and ``LOC_CAP`` is 16
+in the IM, which covers the availability loop of one location at line rate,
+and the class share in the CM and OM. Two further limits, below, keep paused
+pairs from closing a class share.
+
+Location caps under pause
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A location whose (port, class) is paused keeps every cell it takes, and up to
+``PAUSE_PAIRS`` (8) pairs may be paused at once. All eight can be of one
+class and fed by one module input. One IM bank can then hold eight parked
+unicast locations of the class, and its multicast location of the class when
+a member of one of its groups is paused, beside a location of the same class
+that still moves. The limits must leave that location its loop at line rate
+whatever the order in which the others were parked.
+
+An IM location is moving when it released a cell (a dispatch read) in the
+current epoch of ``IM_MOVE_EPOCH`` (16) cycles or in the one before. A
+location that is not moving may hold at most ``IM_PARK_CAP`` pool cells,
+which is ``IM_CLASS_SHARE / (PAUSE_PAIRS + 2)`` rounded down, or 6. A moving
+location keeps ``LOC_CAP``. Nine parked locations of a class then hold at
+most 54 of the 64 pool cells of its share. Of the 10 left, a moving location
+can take 7 under the K-cell margin of ``avail_pool`` (K is 3, interface
+specification), and more with the cells in flight. This covers its
+availability loop at line rate. A cell is released about 10 cycles after its
+header is accepted, and the bits reach the upstream scheduler
+``AVAIL_LAG + UPSTREAM_LAG`` (5) cycles late, so 4 or 5 cells of a line-rate
+location are accounted for when the scheduler decides.
+
+The cap depends on whether a location releases cells because no rule on pool
+counts alone can tell a parked location from a moving one. A location that
+fills while its class is empty keeps its cells when the class fills later, so
+under any such rule that lets a lone location take more than 6 pool cells,
+locations parked one after another leave the last less than they took
+themselves. A fixed cap of 7 for every location met the pause placement at
+C(4,4,4) but lowered the delivered share of the uniform 0.95 load at that
+size from 0.984 to 0.979, because locations that wait for CM credit under
+load need more than 8 cells.
+
+Each location has two flag registers. The first is set by a release and
+cleared at the end of every epoch, and the second takes the first's value
+there. The availability bits use the first flag and admission uses either, so
+a bit given just before the end of an epoch still finds its room when its
+cell arrives, at most ``AVAIL_LAG + UPSTREAM_LAG + 1`` cycles later. The
+flags are read beside the location counts and need no adder.
+
+A location stops counting as moving at most 32 cycles after its last release.
+Only the cells it takes in that time, or held before it, can exceed the park
+cap. A pair that is paused while its flows are slow, as in the pause tests,
+stops with a cell or two in each IM location. A pair fed near line rate until
+its CM and OM locations fill can keep up to ``LOC_CAP`` pool cells in the IM,
+and the bound above does not hold for it.
+
+The park cap also holds a queue that waits 16 to 32 cycles or more for a
+grant, for example while the hold rule moves it to another CM, until it is
+granted again. At C(4,4,4) the park cap lowered the throughput of the
+unbalanced load at w = 1 (``unbalanced.w100.c444``) from 0.976 to 0.960, and
+to 0.969 with an epoch of 64 cycles, which was not adopted because it widens
+the window of the previous paragraph to 128 cycles.
+
+In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
+reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone
+in a crosspoint bank needs all of it, and no cap below the share per bank can
+leave room beside a parked location. IM b instead applies ``LOC_CAP`` to each
+of its CM locations (b, d, p) summed over all center modules. The location
+may take a pool cell in CM j only while the class-share and per-bank tests of
+CM j pass and its pool cells in all CMs together are below ``LOC_CAP`` (9 by
+default). The traffic of a CM location is bounded by the rate of port d, so
+one loop's worth of pool in total carries it at line rate however its queues
+are spread over the CMs, with one reserved cell in each CM besides. A paused
+pair whose queues were pinned to several CMs then holds 9 pool cells in all,
+not 9 in every CM, and fills the class share of at most one crosspoint bank.
+
+The sum is a registered count per location in ``flo_im_credit``, kept with
+the same charges and returns as the per-bank counts. Grants of one location
+to different CMs in the same slot, or still in the dispatcher pipeline, can
+take it a few cells past the cap. This is harmless because the per-bank
+counts alone keep the CM banks from overflowing.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one

@@ -149,7 +149,10 @@ may use it.
 * ``avail_pool[g,p]`` is 1 when the pool of bank g has at least K free cells
   and class p is at least K cells below its class cap.
 * A location bit is 1 when the location is empty, or when it holds at most
-  ``1 + LOC_CAP - K`` cells and ``avail_pool`` of its class is 1.
+  ``1 + LOC_CAP - K`` cells and ``avail_pool`` of its class is 1. A location
+  that released no cell in the current epoch must also hold at most
+  ``1 + IM_PARK_CAP - K`` cells (4 by default). The design manual gives the
+  epochs and ``IM_PARK_CAP`` (Location caps under pause).
 
 The upstream scheduler may start a cell (have its first beat accepted) in
 cycle t under either rule below, where s is a cycle with
@@ -381,9 +384,9 @@ Offset      Name                   Access  Reset         Description
 0x0040      ``FATAL_STATUS``       W1C     0             sticky fatal causes
 0x0100      ``IM_LOC_CAP``         RW      16            pool cells a location of an IM bank may hold
 0x0110+4p   ``IM_CLASS_CAP[p]``    RW      64            pool cells class p may hold in an IM bank
-0x0120      ``CM_LOC_CAP``         RW      9             the same for a CM crosspoint bank
+0x0120      ``CM_LOC_CAP``         RW      9             pool cells a CM location may hold in all CMs together
 0x0130+4p   ``CM_CLASS_CAP[p]``    RW      9
-0x0140      ``OM_LOC_CAP``         RW      6             the same for an OM crosspoint bank
+0x0140      ``OM_LOC_CAP``         RW      6             pool cells a location of an OM crosspoint bank may hold
 0x0150+4p   ``OM_CLASS_CAP[p]``    RW      6
 0x0180+4p   ``QUANTUM[p]``         RW      256           DWRR quantum in bytes, p of 1 or more
 0x0200      ``FENCE_REQ``          RW      0             one bit per center module
