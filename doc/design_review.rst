@@ -265,7 +265,9 @@ now in the design or the reason for none, and the test or run that covers it.
        location is not covered and can keep up to ``LOC_CAP``.
      - top-level test to be written at C(4,4,4): eight class-2 pairs paused
        in turn beside a 50% class-2 flow from the same input, against the
-       same seed without pause
+       same seed without pause. Still open: with the park cap the case
+       delivers 0.280 of offered in the run of S13, where a fixed IM cap of
+       7 delivered 0.998
    * - S12
      - One pair (port 8, class 2) is paused after all eight inputs of IM 0
        have sent it bursts, and placement by load has pinned their eight
@@ -286,4 +288,84 @@ now in the design or the reason for none, and the test or run that covers it.
      - dispatcher unit test ``location_sum`` at m = 4, 8 and 16. Top-level
        test to be written at C(4,4,4): the case above with a line-rate
        class-2 flow to a port of the same OM, against the same seed without
-       pause
+       pause. Still open: the sum leaves the parked cells spread over every
+       CM (S14, S15)
+   * - S13
+     - Port 0 sends class-2 bursts at line rate to ports 8 to 15 in turn,
+       whose class-2 pairs are paused, so each burst fills the pair's OM and
+       CM locations and then its IM location. Under the park cap an IM
+       location counts as moving for up to 32 cycles after its last release
+       and keeps taking cells at line rate up to ``1 + LOC_CAP``, so each
+       parked location keeps up to 16 pool cells and four of them close the
+       64-cell class share of bank 0. ``avail_pool`` of class 2 stays 0, and
+       a class-2 flow from port 0 to port 40 at 50% of line rate is left
+       with rule b, about one cell per 14-cycle availability round trip.
+       The requirements allow a change of less than 1% and do not exempt
+       pairs fed near line rate, as the design manual does. The fixed cap
+       of 7 of the first version met this case but not the same case with
+       a parked multicast location added, because nine locations of 7 pool
+       cells, the 4 of a moving location and K free cells need 70. A cap of
+       6 meets both but fails at ``UPSTREAM_LAG`` 4, where K is 4.
+     - serious
+     - No admission rule can take back what a location holds when it
+       parks, and a location fed at line rate needs 6 pool cells at lag 2
+       and 7 at lag 4 for its loop. Use a fixed ``IM_LOC_CAP`` of 6 and
+       narrow ``UPSTREAM_LAG`` to 0 to 2 (lag 3 not run), and measure its
+       cost on the uniform 0.95 load. Keeping lags up to 4 needs a cap of 7
+       and an IM class share of 72 cells, or 288 pool cells per bank.
+     - runs at C(4,4,4), not in the suite: the case above on class 3 with
+       bursts to ports 4 to 11 and a flow to port 13 at 0.5 delivered 0.280
+       of offered with the park cap, 0.998 with a fixed cap of 7 and 0.998
+       without pause. With a multicast burst to ports 4 and 14 added it
+       delivered 0.279 with the park cap and with a cap of 7, and 0.998
+       with a cap of 6. ``single_flow`` with starts 25 cycles apart ran at
+       1.000 at lag 2 with caps 6 and 7 and 0.664 with 5, and at lag 4 at
+       1.000 with 7 and 0.635 with 6
+   * - S14
+     - Pairs (ports 8 to 11, class 2) are paused after all eight inputs of
+       IM 0 have sent each of them bursts, with their queues pinned to CMs
+       0 to 7 as in S12. The four CM locations hold 9 pool cells each in
+       all, and with their bursts arriving together the 36 cells spread to
+       4 or 5 of the 9 class-2 pool cells of every crosspoint bank
+       (j, IM 0, OM 1). A class-2 line-rate flow from IM 0 to port 12 then
+       starts and gets at most 6 credits per IM-CM-IM loop in any CM. The
+       loop takes 14 cycles (``single_flow`` at C(4,4,4) ran at 1.000 with
+       a per-bank cap of 6 and at 0.856 with 5), so the flow runs at about
+       86% of line rate. It is never held, because its CM lacks credit for
+       one slot per loop, not for ``HOLD_SLOTS``. The summed count adds to
+       this. Stage A reads it before the grants of the matching in stage D
+       are written, and the correction compares only grants to the same CM,
+       so a pair whose eight queues are granted in every slot takes up to
+       8 + 16 = 24 pool cells, 3 in every CM, not the few cells past the
+       cap that the design manual allows, and with it fewer pairs are
+       enough.
+       The sum bounds each parked location but not what the parked
+       locations leave in any one bank.
+     - serious
+     - Adopt the placement rule of S12 as well, so that each CM location
+       holds cells in one CM and k parked pairs touch at most k banks, and
+       check the sum against the location's grants in stages C and D, not
+       only against the registered count.
+     - run at C(4,4,4) with the summed cap, not in the suite: ports 4 to 6
+       paused in class 3 after bursts from the four inputs of IM 0, then a
+       flow from port 0 to port 7 at 0.95 delivered 0.762 of offered,
+       against 1.001 without pause and 0.153 with the per-bank cap before
+       the change. With two pairs it delivered 1.000. A top-level test is
+       to be written from the first case
+   * - S15
+     - The class-2 multicast queues of the eight inputs of IM 0 are pinned
+       to CMs 0 to 7 and send to a group of ports 8 and 40, and pair
+       (port 8, class 2) is paused. The design manual applies the summed cap
+       to the unicast CM locations (b, d, p) only. Read that way, the
+       multicast location of (IM 0, class 2) in crosspoint bank
+       (j, IM 0, OM 1) fills to 1 + 9 cells in every CM j, the whole class-2
+       share of each bank, and a class-2 unicast flow from IM 0 to port 9
+       keeps one credit per IM-CM-IM loop, about 14% of line rate.
+       ``flo_im_credit`` sums the multicast locations as well, so the RTL
+       meets the case up to the spread of S14, and the manual does not.
+     - minor
+     - State in the design manual and at ``CM_LOC_CAP`` that the sum covers
+       the multicast location of each (IM, OM, class) as well.
+     - no test. A top-level test at C(4,4,4) is to be written: the case
+       above with a line-rate unicast flow to a port of the paused member's
+       OM, against the same seed without pause
