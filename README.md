@@ -252,7 +252,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Verilator lint runs only at C(4,4,4) | `flo_im_disp` alone now lints at C(8,8,8) in 241 s of CPU and 1.4 GB, and at m = 8 with four center modules in 155 s (342 s before). Its cost had grown with the square of the queue count, because Verilator walked the whole status and credit vectors once for every bit the candidate blocks read, and the queue and credit blocks now drive those vectors one bank or center module at a time. That is still most of the five minutes a CI run can give, and the top level holds eight dispatchers, so `flo_top` is not linted at full size. A full-size run of it was stopped after 68 s of CPU with no result. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
-| Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.991 at C(2,2,2), 0.984 at C(4,4,4) with two classes, 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.978, 0.984 and 0.985. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
+| Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | A pair paused while fed near line rate can still keep `IM_LOC_CAP` pool cells | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, which brings `pause_flows.hard.c444` to 0.056% and `pool_cap_pause` to 1.005 of offered. Cells a location takes in the 32 cycles after its last release are not bounded by that cap, so bursts into pairs as they are paused (S11) are not covered. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 (limit 0.92), and summing `CM_LOC_CAP` over the center modules lowered `uniform` from 0.985 to 0.983. |
 | A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
