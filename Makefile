@@ -13,15 +13,24 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top test test-long elab coverage formal model mutants mutants-draw clean
+.PHONY: all ci lint lint-top lint-units test test-long elab coverage formal model mutants mutants-draw clean
 
 all: ci
 
 ci: lint test elab coverage formal mutants
 
-# lint: both shipped builds in slang, the reduced one in Verilator, which
-# runs out of memory on the full-size build (a listed known issue)
-lint: lint-top
+# lint: both shipped builds in slang, the reduced one in Verilator, and every
+# unit alone at full size in Verilator, whose lint of the full-size top level
+# does not fit (a listed known issue)
+LINT_UNITS := $(filter-out common,$(patsubst rtl/%/files.f,%,$(UNIT_LISTS)))
+
+lint: lint-top lint-units
+
+lint-units:
+	@for unit in $(LINT_UNITS); do \
+	    echo "verilator lint flo_$$unit at default size"; \
+	    $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/$$unit/files.f --top-module flo_$$unit || exit 1; \
+	done
 
 lint-top:
 	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2

@@ -59,7 +59,7 @@ targets:
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` at C(4,4,4) with two classes, and slang at C(8,8,8) and C(4,4,4) |
+| `make lint` | Verilator `-Wall` on the top level at C(4,4,4) with two classes and on every unit alone at C(8,8,8), and slang on the top level at C(8,8,8) and C(4,4,4) |
 | `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, two of them at C(8,8,8), each of those alone |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of selected top-level tests in Verilator at C(2,2,2) and C(2,4,2) with two classes, merged (`dv/tests/README.rst`) |
@@ -249,7 +249,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints, and flo_om and flo_egress not after the dequeue's split of the cycle. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
-| Verilator lint runs only at C(4,4,4) | `flo_im_disp` alone now lints at C(8,8,8) in 241 s of CPU and 1.4 GB, and at m = 8 with four center modules in 155 s (342 s before). Its cost had grown with the square of the queue count, because Verilator walked the whole status and credit vectors once for every bit the candidate blocks read, and the queue and credit blocks now drive those vectors one bank or center module at a time. That is still most of the five minutes a CI run can give, and the top level holds eight dispatchers, so `flo_top` is not linted at full size. A full-size run of it was stopped after 68 s of CPU with no result. Every other unit lints alone at full size in 0.4 to 29 s. slang and synthesis's reader check the full size. |
+| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
