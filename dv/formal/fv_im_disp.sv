@@ -26,14 +26,17 @@ module fv_im_disp #(
   localparam int SHADOW_W = 5;
   localparam int CLS_W = $clog2(CM_CLASS_SHARE + 2);
 
-  logic rst = 1'b1;
-  always_ff @(posedge clk) rst <= 1'b0;
+  // two reset cycles, so the dispatcher's registered caps settle before traffic
+  logic [1:0] reset_cycles = 2'd0;
+  logic rst;
+  assign rst = reset_cycles != 2'd2;
+  always_ff @(posedge clk) if (rst) reset_cycles <= reset_cycles + 2'd1;
 
-  // caps take any value in reset and hold it afterwards
+  // caps take any value in the first reset cycle and hold it afterwards
   logic [8:0] cm_loc_cap;
   logic [CLASSES*9-1:0] cm_class_cap;
   always_ff @(posedge clk) begin
-    if (rst) begin
+    if (reset_cycles == 2'd0) begin
       cm_loc_cap   <= loc_cap_choice;
       cm_class_cap <= class_cap_choice;
     end

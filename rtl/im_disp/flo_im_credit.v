@@ -39,18 +39,24 @@ module flo_im_credit #(
   localparam [POOL_W-1:0] POOL_CELLS = POOL_INT[POOL_W-1:0];
   localparam [CAP_W-1:0] SHARE = SHARE_INT[CAP_W-1:0];
 
-  // effective caps
-  wire [CAP_W-1:0] loc_cap = (cm_loc_cap > SHARE) ? SHARE : cm_loc_cap;
-  wire [CLASSES*CAP_W-1:0] class_cap;
+  // Effective caps, registered because they fan out to every credit compare
+  // and the cap registers sit in another unit. A cap write therefore takes
+  // effect one cycle later here than in the IM bank.
+  reg [CAP_W-1:0] loc_cap;
+  reg [CLASSES*CAP_W-1:0] class_cap;
 
   genvar j;
   genvar o;
   genvar l;
   genvar p;
+
+  always @(posedge clk) loc_cap <= (cm_loc_cap > SHARE) ? SHARE : cm_loc_cap;
+
   generate
     for (p = 0; p < CLASSES; p = p + 1) begin : g_cap
-      assign class_cap[p*CAP_W+:CAP_W] = (cm_class_cap[p*CAP_W+:CAP_W] > SHARE) ?
-          SHARE : cm_class_cap[p*CAP_W+:CAP_W];
+      always @(posedge clk)
+        class_cap[p*CAP_W+:CAP_W] <= (cm_class_cap[p*CAP_W+:CAP_W] > SHARE) ?
+            SHARE : cm_class_cap[p*CAP_W+:CAP_W];
     end
   endgenerate
 
