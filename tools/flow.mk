@@ -66,7 +66,7 @@ SDC_DEQ_SHARE = $(shell sed -nE 's/^set deq_valid \[expr \{([0-9.]+) \* \$$io_ma
 SDC_DEQ_BUSES = $(subst *,,$(shell sed -nE 's/^set deq_ports \{([^}]*)\}.*/\1/p' syn/flo.sdc))
 
 .SECONDEXPANSION:
-$(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(patsubst flo_%,%,$$*)/*.v) \
+$(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(subst flo_,,$$*)/*.v) \
     $(wildcard rtl/common/*.v rtl/include/*.vh) syn/flo.sdc tools/synth.tcl tools/unit_lib.py
 	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" -a -n "$(SDC_DEQ_SHARE)" -a -n "$(SDC_DEQ_BUSES)" \
 	    || { echo "synth: cannot read the period, port shares, dequeue ports or uncertainty of syn/flo.sdc"; exit 1; }
