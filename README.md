@@ -125,7 +125,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.5% of lines, 96.1% of branches, 32 of 32 cover points, 438 s with two jobs | 90% | `make coverage JOBS=2` |
-| formal proofs at C(2,2,2), two classes | 7 properties pass, 2 of them bounded at 10 and 12 cycles | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes | 9 properties pass, 4 of them bounded at 10 to 16 cycles | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
@@ -210,15 +210,18 @@ in every run that finished.
 | flo_fence | 389 | 881.0 / 937.9 | 67.6 / 18.8 | pass | proved |
 | flo_stats | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
 | flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
-| flo_egress | 56,179 | 364.9 | 16.4 | pass (earlier constraints) | proved |
-| flo_regs (default size) | 3,736 | 276.4 | 15.3 | pass (earlier constraints) | proved |
-| flo_ingress | 75,356 | 755.1 | 20.6 | pass (earlier constraints) | proved |
+| flo_egress | 111,166 with fill | 125.5 / 439.2 | 35.3 / 14.3 | pass | not run on this layout |
+| flo_regs | 3,517 with fill | 287.5 / 653.2 | 54.2 / 17.8 | pass | not run on this layout |
+| flo_ingress | 164,452 with fill | 717.0 / 855.5 | 42.0 / 18.3 | pass | not run on this layout |
 | flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | equal to its synthesized netlist, no answer against the RTL |
 | flo_om | 707,438 | 260.6 / 971.1 | -459.2 / -184.0 | fails hold | not run |
 | flo_cm | | | | no result, killed for memory in detailed routing | not run |
 
-Earlier constraints means before reset was timed from clock tree synthesis on
-and the clock pin was placed at the middle of the left edge.
+flo_egress, flo_regs and flo_ingress were laid out again with the current
+constraints, the dequeue's split of the cycle included (`make pnr
+PNR_UNITS="flo_regs flo_egress flo_ingress"`). Their earlier layouts under
+older constraints had been proved equal to the RTL, and these new ones were
+not compared, for lack of time. The other rows predate the split.
 
 The routed netlists of flo_im_disp and flo_im_buf were compared in two steps,
 because the equivalence checker gave no answer on the RTL against the routed
@@ -247,11 +250,11 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | `flo_im_disp` misses 384 MHz | -70 ps at m = 8 after a third attempt that runs the class-0 pass beside the correction (`make synth SYN_TOP=flo_im_disp`), worst path from the `cm_loc_cap` input to a free-queue register of the candidate stage. The best figure is -52 ps, from the second attempt. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs, and flo_om and flo_egress after the dequeue's split of the cycle. The whole design at C(8,8,8) has not been synthesized (`make synth`). It met the clock at C(2,2,2) and C(4,4,4) with two classes. |
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
-| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing. The top level has not been placed. flo_egress, flo_regs and flo_ingress were not re-run with the current constraints, and flo_om and flo_egress not after the dequeue's split of the cycle. |
+| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. flo_om has not been laid out again since the dequeue's split of the cycle. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Two formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles and the CM bank order check 12 cycles, because induction did not close. Order from source to destination as one property, the IM bank and the OM bank are in no proof (`doc/formal.rst`). |
+| Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. Order from source to destination is argued from the order of each stage, not proved as one property (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | A pair paused while fed near line rate can still keep `IM_LOC_CAP` pool cells | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, which brings `pause_flows.hard.c444` to 0.056% and `pool_cap_pause` to 1.005 of offered. Cells a location takes in the 32 cycles after its last release are not bounded by that cap, so bursts into pairs as they are paused (S11) are not covered. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 (limit 0.92), and summing `CM_LOC_CAP` over the center modules lowered `uniform` from 0.985 to 0.983. |
 | A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
