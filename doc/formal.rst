@@ -75,8 +75,8 @@ cycles from reset.
 ========================  =============  ============  ============  =================  ======  =====
 Property                  Scope          Abstraction   Engine        Depth              Result  Time
 ========================  =============  ============  ============  =================  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    24 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    24 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    227 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    227 s
 CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
 return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    1 s
@@ -105,7 +105,8 @@ reuse needs. The OM bound of 16 cycles covers up to eight cells per link,
 half a bank. Because an OM bank hands out its lowest free address, a freed
 address is taken again within the bound, but a full bank is not reached.
 The dispatcher harness holds reset for two cycles, because the dispatcher
-registers its caps, so eight of its ten cycles carry traffic. Its bound covers
+registers its caps, so eight of its ten cycles carry traffic. Its 227 s were
+measured on a loaded machine, where the other rows ran on a quieter one. Its bound covers
 reset, enqueues and the first grants
 with their charges and returns. Because the caps are free, it also covers a
 location or a class share at a small cap, but not at the default caps. The
