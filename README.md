@@ -84,15 +84,25 @@ parentheses ran that line of its list.
 | Use case and test | Result | Target | Measured by |
 |---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
-| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | not measured: the one run was stopped by the runner's wall-clock limit, since raised | at most 96 | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change | not run at this size | below 1% | `make test-long` (`pause_flows`, `pause_flows.hard`) |
-| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | `make test-long` (`uniform.long`) |
-| 3. unbalanced traffic, w = 0 to 1 | not run at this size | 0.92 | `make test-long` (`unbalanced.w*`) |
-| 4. multicast to all 64 ports, one member paused | not run at this size | | `make test-long` (`multicast_member_pause`) |
-| 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | not run at this size | 7/8 of line rate | `make test-long` (`fence_line_rate`) |
-| reset under full traffic, a beat on every input in the first cycle after it | not run at this size | | `make test-long` (`reset_all_ports`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.172% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows`), listed below |
+| 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
+| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
+| 3. unbalanced traffic, w = 1, slowest flow at line rate | W100_RESULT | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`) |
+| 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
+| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
+| 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | 0.8595 of line rate, drained in 192 cycles, no loss or reordering (a) | 7/8 of line rate | `make test-long` (`fence_line_rate`), listed below |
+| 5. a line-rate flow through each fenced module in turn | 0.9918 of line rate, longest drain 21 cycles, no loss or reordering (a) | | `make test-long` (`fence_flow`) |
+| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle (a) | | `make test-long` (`reset_all_ports`) |
 
-A C(8,8,8) run needs about 16 GB in the simulator and about 18 ms a cycle
+(a) Measured on the RTL before the IM park cap, the summed CM cap and the
+registered CM caps of the dispatcher, and not run again since, for lack of
+machine time. (b) Measured before the dispatcher's last pipeline change as
+well. The pause and unbalanced rows ran on the current RTL except for the
+dispatcher's registered caps, which change nothing while the caps are
+constant.
+
+A C(8,8,8) run needs 11 to 13 GB in the simulator and 20 to 25 ms a cycle
 under load (`dv/tests/README.rst` has each run's time and memory).
 
 ### Reduced sizes
@@ -140,24 +150,46 @@ tables and the ECC statistics were restructured.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
-| flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth SYN_TOP=flo_ingress`, earlier RTL |
-| flo_im_buf | 14 | 494,551 | 74,203 | 288 | 499,035 | `make synth SYN_TOP=flo_im_buf`, earlier RTL |
-| flo_im_disp | -70 | 912,353 | 77,733 | 0 | 103,973 | `make synth SYN_TOP=flo_im_disp` |
-| flo_cm | 77 | 945,241 | 190,374 | 320 | 1,009,794 | `make synth-units`, earlier RTL |
-| flo_om | 4 | 308,511 | 55,116 | 320 | 528,326 | `make synth SYN_TOP=flo_om` |
-| flo_egress | 1 | 84,825 | 25,601 | 0 | 13,206 | `make synth SYN_TOP=flo_egress`, earlier RTL |
+| flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
+| flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
+| flo_im_disp | -30 | 915,078 | 79,771 | 0 | 104,909 | `make synth` |
+| flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
+| flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
+| flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
 | flo_credit | 1,593 | 10,690 | 2,304 | 0 | 1,226 | `make synth-units`, earlier RTL |
 | flo_fence | 862 | 326 | 56 | 0 | 39 | `make synth SYN_TOP=flo_fence`, before the automatic fence |
 | flo_stats | 22 | 309,571 | 65,248 | 0 | 45,534 | `make synth-units`, before the ECC counting change |
 | flo_regs | 12 | 2,509 | 571 | 0 | 344 | `make synth-units`, before `FENCE_AUTO` |
 | flo_top at C(2,2,2), two classes, flat | 9 | 329,991 | 62,858 | 168 | 249,664 | `make gate-test` |
 
-The flo_om and flo_egress rows were synthesized before the dequeue between
-them was given its own split of the cycle in `syn/flo.sdc`.
+The rows measured by `make synth` come from its first level, where each unit
+is timed with the port budgets of `syn/flo.sdc`, the dequeue's split of the
+cycle between flo_egress and flo_om included.
 
 The whole design is synthesized in two levels, each repeated unit once and
 then the top level with those units as timing models (`tools/README.rst`).
-It has not run at C(8,8,8). At C(2,2,2) with two classes it met the clock,
+At C(8,8,8) with four classes it misses the clock by 30 ps in flo_im_disp,
+on the path from the `cm_enable` input to a free-queue register of the
+candidate stage. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
+models were built on the same RTL and constraints before the dispatcher's
+last change and reused, because their sources did not change. The
+dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
+
+| Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
+|---|---|---|---|---|---|---|
+| flo_ingress | 8 | 150 | 75,078 | 16,561 | 128 | 40,631 |
+| flo_im_buf | 8 | 3 | 531,060 | 78,395 | 288 | 502,190 |
+| flo_im_disp | 8 | -30 | 915,078 | 79,771 | 0 | 104,909 |
+| flo_cm | 8 | 69 | 944,763 | 190,374 | 320 | 1,009,776 |
+| flo_om | 8 | 17 | 308,536 | 55,116 | 320 | 528,347 |
+| flo_egress | 8 | 41 | 85,632 | 25,601 | 0 | 13,313 |
+| top level, units as models | 1 | 5 | 635,234 | 75,875 | 0 | 17,678,166 |
+| whole design | | -30 | 23,516,362 | 3,642,419 | 8,448 | 17,678,166 |
+
+Measured by `make synth`. The top level's area includes the units' models,
+and its worst path runs from `rd_class` of a flo_om to its flo_egress.
+
+At C(2,2,2) with two classes it met the clock,
 in 5.5 minutes of wall time beside other jobs and 0.44 GB at most:
 
 | Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
@@ -243,12 +275,12 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| Most full-size acceptance runs have not run | A C(8,8,8) run needs about 16 GB alone in the simulator and about 18 ms a cycle under load, and the machine was shared until the end of the work. Pause isolation with eight pairs, the unbalanced sweep, multicast with a paused member, the fence at line rate and reset under traffic at C(8,8,8) have not run (`make test-long`). The 100,000-cycle class-0 run was stopped after 30 minutes by the runner's wall-clock limit, which now grows with a full-size run's cycles. |
+| Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 13 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
-| `flo_im_disp` misses 384 MHz | -70 ps at m = 8 after a third attempt that runs the class-0 pass beside the correction (`make synth SYN_TOP=flo_im_disp`), worst path from the `cm_loc_cap` input to a free-queue register of the candidate stage. The best figure is -52 ps, from the second attempt. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
-| Unit synthesis not re-run after the last RTL changes | flo_ingress, flo_im_buf, flo_cm, flo_egress, flo_credit, flo_stats, flo_fence and flo_regs, and flo_om and flo_egress after the dequeue's split of the cycle. The whole design at C(8,8,8) has not been synthesized (`make synth`). It met the clock at C(2,2,2) and C(4,4,4) with two classes. |
+| `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
+| Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. flo_om has not been laid out again since the dequeue's split of the cycle. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
@@ -257,7 +289,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. Order from source to destination is argued from the order of each stage, not proved as one property (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | A pair paused while fed near line rate can still keep `IM_LOC_CAP` pool cells | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, which brings `pause_flows.hard.c444` to 0.056% and `pool_cap_pause` to 1.005 of offered. Cells a location takes in the 32 cycles after its last release are not bounded by that cap, so bursts into pairs as they are paused (S11) are not covered. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 (limit 0.92), and summing `CM_LOC_CAP` over the center modules lowered `uniform` from 0.985 to 0.983. |
-| A flow at w = 1 and the fence at line rate miss by a little | the slowest flow at w = 1 runs at 0.974 of line rate (0.99 required), and the rate after a fence is 0.746 and 0.497 of line rate against 0.75 and 0.5. |
+| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8), 0.746 at C(4,4,4) and 0.497 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the slowest flow at C(4,4,4) ran at 0.974 of line rate (0.99 required) before the park cap. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
