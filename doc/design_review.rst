@@ -24,8 +24,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - The pool is split by class (``CLASS_CAP`` is the class share by
        default), so class 0 always has a loop's worth of pool in every bank.
-     - top-level test ``class0_latency`` (full size, 100,000 cycles, long
-       list, not yet run) and ``class0_latency.short`` at C(4,4,4)
+     - top-level test ``class0_latency`` (full size, 100,000 cycles, at most
+       54 cycles before the IM park cap) and ``class0_latency.short`` at
+       C(4,4,4)
    * - R2
      - A pause on class 2 of port d fills the OM locations of that pair. A
        class-1 line-rate flow to the same port then gets too few credits for
@@ -42,8 +43,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - Free queues are placed least-loaded CM first. A queue backlogged on a
        shared link while another link of its IM is idle is held until its
        count is 0 and then placed again.
-     - top-level tests ``unbalanced.*.c444`` and ``single_flow``; dispatcher
-       unit test ``hold_rule``
+     - top-level tests ``unbalanced.*.c444``, ``unbalanced.*.c444.long``
+       (0.954 to 0.981), ``unbalanced.w100`` at full size and ``single_flow``;
+       dispatcher unit test ``hold_rule``
    * - R4
      - m allocators in series in one slot, each masking, picking a class and
        doing a round robin, take about 3.1 ns at m = 8 against a 2.604 ns clock.
@@ -51,7 +53,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
        so a wavefront step is a first-free-bank pick. The class-0 pass runs
        on the requests as read, and the correction only confirms its grants.
-     - synthesis of ``flo_im_disp``, which misses by 70 ps at m = 8 and has
+     - synthesis of ``flo_im_disp``, which misses by 30 ps at m = 8 and has
        not been run at m = 16 (known issue); the zero-load latency test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier

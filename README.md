@@ -246,14 +246,15 @@ in every run that finished.
 | flo_regs | 3,517 with fill | 287.5 / 653.2 | 54.2 / 17.8 | pass | not run on this layout |
 | flo_ingress | 164,452 with fill | 717.0 / 855.5 | 42.0 / 18.3 | pass | not run on this layout |
 | flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | equal to its synthesized netlist, no answer against the RTL |
-| flo_om | 707,438 | 260.6 / 971.1 | -459.2 / -184.0 | fails hold | not run |
+| flo_om | 730,045 with fill | 207.4 / 600.9 | -379.4 / -121.4 | fails hold (1,692 paths) and slew (14 nets) | not run |
 | flo_cm | | | | no result, killed for memory in detailed routing | not run |
 
 flo_egress, flo_regs and flo_ingress were laid out again with the current
 constraints, the dequeue's split of the cycle included (`make pnr
 PNR_UNITS="flo_regs flo_egress flo_ingress"`). Their earlier layouts under
 older constraints had been proved equal to the RTL, and these new ones were
-not compared, for lack of time. The other rows predate the split.
+not compared, for lack of time. flo_om was laid out a third time in the same
+run and still fails hold. The other rows predate the split.
 
 The routed netlists of flo_im_disp and flo_im_buf were compared in two steps,
 because the equivalence checker gave no answer on the RTL against the routed
@@ -281,7 +282,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
-| `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input) at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
+| `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input), and -379.4 ps for flo_om in a third run with the current constraints at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. flo_om has not been laid out again since the dequeue's split of the cycle. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
