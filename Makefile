@@ -27,10 +27,9 @@ LINT_UNITS := $(filter-out common,$(patsubst rtl/%/files.f,%,$(UNIT_LISTS)))
 lint: lint-top lint-units
 
 lint-units:
-	@for unit in $(LINT_UNITS); do \
-	    echo "verilator lint flo_$$unit at default size"; \
-	    $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/$$unit/files.f --top-module flo_$$unit || exit 1; \
-	done
+	@printf '%s\n' $(LINT_UNITS) | xargs -P $(JOBS) -I{} sh -c \
+	    'echo "verilator lint flo_{} at default size"; \
+	     $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/{}/files.f --top-module flo_{}'
 
 lint-top:
 	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
