@@ -1,11 +1,18 @@
 module flo_om_bank_inv #(
-    parameter int MOD_PORTS = 8,
-    parameter int CENTERS   = 8,
-    parameter int MODULES   = 8,
-    parameter int CLASSES   = 4
+    parameter int MOD_PORTS  = 8,
+    parameter int CENTERS    = 8,
+    parameter int MODULES    = 8,
+    parameter int CLASSES    = 4,
+    parameter int ADDR_BITS  = 5,
+    parameter int CLASS_BITS = 2
 ) (
     input logic clk,
-    input logic rst
+    input logic rst,
+    input logic [CENTERS*MOD_PORTS-1:0] bank_free,
+    input logic [CENTERS*MOD_PORTS-1:0] bank_we,
+    input logic [CENTERS*MOD_PORTS*ADDR_BITS-1:0] bank_wr_addr,
+    input logic [MOD_PORTS*ADDR_BITS-1:0] req_addr,
+    input logic [CENTERS*CLASS_BITS-1:0] link_class
 );
 
   `include "flo_defs.vh"
@@ -38,8 +45,8 @@ module flo_om_bank_inv #(
       for (int a = 0; a < MOD_PORTS; a++) begin
         for (int j = 0; j < CENTERS; j++) begin
           automatic int b = j * MOD_PORTS + a;
-          if (flo_om.bank_free[b]) begin
-            automatic int addr = flo_om.req_addr[a*OM_ADDR_W+:OM_ADDR_W];
+          if (bank_free[b]) begin
+            automatic int addr = req_addr[a*OM_ADDR_W+:OM_ADDR_W];
             automatic int q = a * CLASSES + req_class[a];
             if (!used[b][addr]) double_free <= 1'b1;
             if (cells[q].size() == 0 || cells[q][0] != j * OM_DEPTH + addr) out_of_order <= 1'b1;
@@ -51,9 +58,9 @@ module flo_om_bank_inv #(
       for (int j = 0; j < CENTERS; j++) begin
         for (int a = 0; a < MOD_PORTS; a++) begin
           automatic int b = j * MOD_PORTS + a;
-          if (flo_om.bank_we[b]) begin
-            automatic int addr = flo_om.bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
-            automatic int q = a * CLASSES + flo_om.link_class[j*CLASS_W+:CLASS_W];
+          if (bank_we[b]) begin
+            automatic int addr = bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
+            automatic int q = a * CLASSES + link_class[j*CLASS_W+:CLASS_W];
             if (used[b][addr]) reuse <= 1'b1;
             cells[q].push_back(j * OM_DEPTH + addr);
             used[b][addr] = 1'b1;
@@ -78,11 +85,18 @@ module flo_om_bank_inv #(
 endmodule
 
 bind flo_om flo_om_bank_inv #(
-    .MOD_PORTS(MOD_PORTS),
-    .CENTERS  (CENTERS),
-    .MODULES  (MODULES),
-    .CLASSES  (CLASSES)
+    .MOD_PORTS (MOD_PORTS),
+    .CENTERS   (CENTERS),
+    .MODULES   (MODULES),
+    .CLASSES   (CLASSES),
+    .ADDR_BITS (OM_ADDR_W),
+    .CLASS_BITS(CLASS_W)
 ) u_flo_om_bank_inv (
-    .clk(clk),
-    .rst(rst)
+    .clk         (clk),
+    .rst         (rst),
+    .bank_free   (bank_free),
+    .bank_we     (bank_we),
+    .bank_wr_addr(bank_wr_addr),
+    .req_addr    (req_addr),
+    .link_class  (link_class)
 );
