@@ -88,7 +88,7 @@ parentheses ran that line of its list.
 | 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.172% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows`), listed below |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
-| 3. unbalanced traffic, w = 1, slowest flow at line rate | W100_RESULT | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`) |
+| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.951 of line rate, slowest flow 0.9425 (port 42) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | 0.8595 of line rate, drained in 192 cycles, no loss or reordering (a) | 7/8 of line rate | `make test-long` (`fence_line_rate`), listed below |
@@ -290,7 +290,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. Order from source to destination is argued from the order of each stage, not proved as one property (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | A pair paused while fed near line rate can still keep `IM_LOC_CAP` pool cells | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, which brings `pause_flows.hard.c444` to 0.056% and `pool_cap_pause` to 1.005 of offered. Cells a location takes in the 32 cycles after its last release are not bounded by that cap, so bursts into pairs as they are paused (S11) are not covered. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 (limit 0.92), and summing `CM_LOC_CAP` over the center modules lowered `uniform` from 0.985 to 0.983. |
-| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8), 0.746 at C(4,4,4) and 0.497 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the slowest flow at C(4,4,4) runs at 0.956 of line rate (0.99 required), 0.974 before the park cap. |
+| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8), 0.746 at C(4,4,4) and 0.497 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
