@@ -134,7 +134,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.5% of lines, 96.1% of branches, 32 of 32 cover points, 438 s with two jobs | 90% | `make coverage JOBS=2` |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.6% of lines (369 of 386), 96.2% of branches (631 of 656), 32 of 32 cover points, 219 s with eight jobs | 90% | `make coverage`, in the last CI run |
 | formal proofs at C(2,2,2), two classes | 9 properties pass, 4 of them bounded at 10 to 16 cycles | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
