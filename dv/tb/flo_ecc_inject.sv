@@ -81,6 +81,7 @@ module flo_ecc_tap #(
               int'(word2[7:0]),
               wdata[10]
           )) begin
+        if (flo_tb.ecc_arm_ctl[stage]) check_control(wdata);
         flo_tb.ecc_arm_remain[stage]--;
         flo_tb.ecc_tap_hit(stage, index[0], index[1], index[2], int'(word1[31:0]),
                            int'(word2[15:8]));
@@ -100,6 +101,20 @@ module flo_ecc_tap #(
       end
     end
   end
+
+  // flips meant for the control words must find them after the cell's 16 codewords
+  function automatic void check_control(logic [WIDTH-1:0] word);
+    logic [63:0] control;
+    if (WIDTH < 18 * CODE) begin
+      flo_tb.ecc_fault($sformatf("%s is %0d bits wide, no control words after the cell", bank, WIDTH));
+      return;
+    end
+    control = word[16*CODE+:64];
+    if (int'(control[9:8]) != flo_tb.ecc_arm_cls[stage] ||
+        (!flo_tb.ecc_arm_mc[stage] && int'(control[5:0]) != flo_tb.ecc_arm_dst[stage]))
+      flo_tb.ecc_fault($sformatf(
+                       "%s: word 16 0x%016h is not the control word of the armed cell", bank, control));
+  endfunction
 
   task automatic flip(int address);
     int bits[$] = flo_tb.ecc_arm_bits[stage];
@@ -182,3 +197,65 @@ bind flo_ram_sp flo_ecc_tap #(
 bind fakeram7_64x256 flo_ecc_flip_64x256 ecc_flip ();
 bind fakeram7_256x256 flo_ecc_flip_256x256 ecc_flip ();
 bind fakeram7_2048x39 flo_ecc_flip_2048x39 ecc_flip ();
+
+// two flipped bits in one return lane of a credit network, at the network's input
+module flo_ret_tap #(
+    parameter int SOURCES   = 8,
+    parameter int ENTRIES   = 8,
+    parameter int DESTS     = 8,
+    parameter int PAYLOAD_W = 12
+) (
+    input wire clk,
+    input wire [SOURCES*ENTRIES-1:0] vld,
+    input wire [SOURCES*ENTRIES*((DESTS > 1) ? $clog2(DESTS) : 1)-1:0] dst,
+    input wire [SOURCES*ENTRIES*PAYLOAD_W-1:0] payload
+);
+
+  localparam int DST_W = (DESTS > 1) ? $clog2(DESTS) : 1;
+  localparam int LANES = SOURCES * ENTRIES;
+
+  int index;
+  logic [LANES*PAYLOAD_W-1:0] value;
+  logic [PAYLOAD_W-1:0] sent;
+
+  initial index = flo_tb.ret_tap_register(PAYLOAD_W);
+
+  // the coverage build keeps the tap without its force, because Verilator reaches no upward name
+`ifndef VERILATOR
+  always @(negedge clk) begin
+    if (flo_tb.ret_arm_tap == index) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        int to;
+        to = int'(dst[lane*DST_W+:DST_W]);
+        if (vld[lane] && (flo_tb.ret_arm_by_dst ? to == flo_tb.ret_arm_center :
+                              lane / ENTRIES == flo_tb.ret_arm_center)) begin
+          value = payload;
+          sent = payload[lane*PAYLOAD_W+:PAYLOAD_W];
+          value[lane*PAYLOAD_W+flo_tb.ret_arm_first] = ~value[lane*PAYLOAD_W+flo_tb.ret_arm_first];
+          value[lane*PAYLOAD_W+flo_tb.ret_arm_second] = ~value[lane*PAYLOAD_W+flo_tb.ret_arm_second];
+          force flo_credit.s_ret_payload = value;
+          flo_tb.ret_tap_hit(index, lane / ENTRIES, lane % ENTRIES, to,
+                             longint'(sent),
+                             longint'(value[lane*PAYLOAD_W+:PAYLOAD_W]));
+          @(negedge clk);
+          release flo_credit.s_ret_payload;
+          break;
+        end
+      end
+    end
+  end
+`endif
+
+endmodule
+
+bind flo_credit flo_ret_tap #(
+    .SOURCES  (SOURCES),
+    .ENTRIES  (ENTRIES),
+    .DESTS    (DESTS),
+    .PAYLOAD_W(PAYLOAD_W)
+) ret_tap (
+    .clk    (clk),
+    .vld    (s_ret_vld),
+    .dst    (s_ret_dst),
+    .payload(s_ret_payload)
+);

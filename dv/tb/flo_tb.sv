@@ -1873,6 +1873,7 @@ module flo_tb #(
   // the ecc tests reach into the rtl hierarchy, which a netlist does not keep
 `ifndef FLO_NETLIST
   `include "flo_tb_ecc.svh"
+  `include "flo_tb_contain.svh"
 `endif
 
   initial begin
@@ -1905,6 +1906,10 @@ module flo_tb #(
       "ecc_control": test_ecc_control();
       "ecc_same_cycle": test_ecc_same_cycle();
       "ecc_auto_fence": test_ecc_auto_fence();
+      "contain_im_cm", "contain_cm_om", "contain_mc", "contain_im_bank", "lost_return",
+          "lost_return_unfence", "lost_return_draining", "lost_return_pause", "lost_return_last",
+          "fence_first_cycle":
+      test_contain_run(test_name);
 `endif
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();

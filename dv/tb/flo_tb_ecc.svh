@@ -44,6 +44,7 @@
   int ecc_arm_id[3];
   bit ecc_arm_mc[3];
   bit ecc_arm_double[3];
+  bit ecc_arm_ctl[3];
   int ecc_arm_bits[3][$];
   int ecc_hits;
   int ecc_hit_id;
@@ -85,9 +86,10 @@
     int counted;
     counted = flo_ecc_event(id, ecc_arm_src[stage], ecc_arm_cls[stage], stage, ports,
                             ecc_arm_double[stage]);
+    // a control word lost in the bank drops the cell there, so the egress never sees it
     if (ecc_arm_double[stage]) begin
       marked = flo_model_poison(id, ports);
-      flo_ecc_dropped(marked, ecc_arm_cls[stage]);
+      if (!ecc_arm_ctl[stage]) flo_ecc_dropped(marked, ecc_arm_cls[stage]);
     end
     ecc_hits++;
     ecc_hit_id = id;
