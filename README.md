@@ -292,6 +292,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`, run at C(4,4,4), not in the suite). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered. Parked cells spread over every CM leave a line-rate flow about 86% of its rate. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. |
 | A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
+| Control double errors and lost returns are not contained yet | The containment tests (`contain_*`, `lost_return*` and `fence_first_cycle` in `dv/tests/tests.txt`) fail on the current RTL, which treats a control double error as fatal and carries no code on its return lanes. A control double error on a link into a CM or in a multicast cell leaves the lost cell's location held, and one read from an IM bank is delivered. A return with two flipped bits is taken as another return and breaks the dispatcher's invariants. Each failure and its figure is in `dv/tests/known_issues.txt`. |
+| No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
 | Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
