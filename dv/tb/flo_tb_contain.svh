@@ -628,7 +628,9 @@
     join
     $display("RESULT fence_first_cycle change=hardware_fence inputs=%0d fence_req=0x%0h", inputs,
              data);
+    // irq follows the new enable a cycle late
     apb_write(REG_INT_ENABLE, 32'h1 << INT_FENCE_DONE);
+    wait_cycles(2);
     check(irq === 1'b0, "the repair ended before its interrupt was watched, so the case was not made");
     apb_after_irq(1'b0, REG_FENCE_STATUS, 32'h0, RESYNC_TIMEOUT, 0, data, inputs,
                   "resynchronized");
