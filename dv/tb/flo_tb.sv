@@ -1870,6 +1870,7 @@ module flo_tb #(
   endtask
 
   `include "flo_tb_mut.svh"
+  `include "flo_tb_iso.svh"
   // the ecc tests reach into the rtl hierarchy, which a netlist does not keep
 `ifndef FLO_NETLIST
   `include "flo_tb_ecc.svh"
@@ -1941,7 +1942,7 @@ module flo_tb #(
       "reset_all_ports": test_reset_all_ports();
       "reset_quiet": test_reset_quiet();
       "multicast_reserve": test_multicast_reserve();
-      default: check(0, {"unknown test ", test_name});
+      default: test_iso(test_name);
     endcase
     finish_test();
   end

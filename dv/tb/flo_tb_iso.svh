@@ -1,0 +1,350 @@
+  // traffic of a pause comparison, times relative to the start of each run
+  typedef enum int {
+    FEED_FLOW,
+    FEED_PACED,
+    FEED_MULTICAST
+  } feed_e;
+
+  typedef struct {
+    feed_e kind;
+    int src;
+    int dst;
+    int cls;
+    real load;
+    int from;
+    int to;
+  } feed_t;
+
+  typedef struct {
+    int port;
+    int cls;
+    int from;
+  } pause_t;
+
+  feed_t iso_feeds[$];
+  pause_t iso_pauses[$];
+  int iso_groups[$];
+  longint iso_maps[$];
+  longint watched_cells[2];
+
+  function automatic void iso_clear();
+    iso_feeds.delete();
+    iso_pauses.delete();
+    iso_groups.delete();
+    iso_maps.delete();
+  endfunction
+
+  // a stop time below 0 runs the feed to the end of the window
+  function automatic void iso_feed(feed_e kind, int src, int dst, int cls, real load, int from,
+                                   int to);
+    feed_t feed;
+    feed.kind = kind;
+    feed.src  = src;
+    feed.dst  = dst;
+    feed.cls  = cls;
+    feed.load = load;
+    feed.from = from;
+    feed.to   = to;
+    iso_feeds.push_back(feed);
+  endfunction
+
+  function automatic void iso_pause(int port, int cls, int from);
+    pause_t entry;
+    entry.port = port;
+    entry.cls  = cls;
+    entry.from = from;
+    iso_pauses.push_back(entry);
+  endfunction
+
+  function automatic void iso_group(int index, longint map);
+    iso_groups.push_back(index);
+    iso_maps.push_back(map);
+  endfunction
+
+  // one run of the comparison: reset, groups, the same arrivals, pauses in the second run only,
+  // each pause held to the end of the window
+  task automatic iso_run(int run, int warm, int watch_port, int watch_class);
+    int start;
+    int stop;
+    apply_reset(4);
+    flo_model_restart(seed);
+    foreach (iso_groups[i]) group_set(iso_groups[i], iso_maps[i]);
+    start = cycle + 1;
+    stop  = start + warm + cycles;
+    foreach (iso_feeds[i]) begin
+      feed_t feed = iso_feeds[i];
+      int to = feed.to < 0 ? stop : start + feed.to;
+      case (feed.kind)
+        FEED_PACED:
+        flo_model_add_paced(feed.src, feed.dst, feed.cls, feed.load, start + feed.from, to);
+        FEED_MULTICAST:
+        flo_model_add_multicast(feed.src, feed.dst, feed.cls, feed.load, start + feed.from, to);
+        default: flo_model_add_flow(feed.src, feed.dst, feed.cls, feed.load, start + feed.from, to);
+      endcase
+    end
+    set_window(start + warm, stop);
+    if (run == 1)
+      foreach (iso_pauses[i])
+        tm.add_pause(iso_pauses[i].port, iso_pauses[i].cls, start + iso_pauses[i].from, stop);
+    wait_cycles(warm + cycles + 2);
+    watched_cells[run] = count(COUNT_DELIVERED_PAIR, watch_port * CLASSES + watch_class);
+    $display(
+        "%s: run %0d delivered %0d cells of port %0d class %0d, %0d cells owed at the window end",
+        test_name, run, watched_cells[run], watch_port, watch_class, owed());
+    print_shares();
+    if (run == 1) begin
+      string closed = "";
+      for (int i = 0; i < PAIRS; i++)
+      if (avail_pool[i] === 1'b0)
+        closed = {closed, $sformatf(" %0d.%0d", i / CLASSES, i % CLASSES)};
+      $display("%s: pool shares closed at the end of the pause (input.class):%s", test_name,
+               closed);
+    end
+    if (run == 0) flo_model_save_flow_baseline();
+    drain();
+  endtask
+
+  // both runs, then every flow that reached no paused pair against the run without pause
+  task automatic iso_compare(int warm, int watch_port, int watch_class, real watch_load,
+                             input string what);
+    int  change;
+    real rates  [2];
+    for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
+    change = flo_model_flow_change(100);
+    foreach (rates[run]) rates[run] = real'(watched_cells[run]) / real'(line_slots(cycles));
+    $display(
+        "RESULT %s %s beside_flow=%0d.%0d load=%.2f rate_without_pause=%.4f rate_with_pause=%.4f max_change=%.3f%% limit=1%%",
+        test_name, what, watch_port, watch_class, watch_load, rates[0], rates[1],
+        real'(change) / 1e4);
+    check(change >= 0 && change < 10000, $sformatf(
+          "%s: a flow beside the paused pairs changed throughput by %.3f%% (port %0d class %0d delivered %0d cells against %0d)",
+          what,
+          real'(change) / 1e4,
+          watch_port,
+          watch_class,
+          watched_cells[1],
+          watched_cells[0]
+          ));
+  endtask
+
+  // pairs of one output module parked from every input of input module 0, optionally with a
+  // multicast location parked beside them, and a flow of the same class to the next port of
+  // that output module that starts once the pairs are parked
+  task automatic test_pause_parked();
+    int warm = 1000;
+    int pairs = 1;
+    int cls = 2;
+    real rate = 1.0;
+    bit multicast = $test$plusargs("multicast");
+    bit unicast = !$test$plusargs("no_unicast");
+    int first = MOD_PORTS;
+    int beside;
+    int group = 5;
+    longint map = (64'h1 << first) | (64'h1 << (PORTS - MOD_PORTS));
+    real unicast_load = (multicast ? 0.8 : 0.96) / real'(MOD_PORTS);
+    real multicast_load = (unicast ? 0.16 : 0.96) / real'(MOD_PORTS);
+    string what;
+    void'($value$plusargs("pairs=%d", pairs));
+    void'($value$plusargs("class=%d", cls));
+    void'($value$plusargs("rate=%f", rate));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    if (pairs > MOD_PORTS - 1) pairs = MOD_PORTS - 1;
+    beside = first + pairs;
+    iso_clear();
+    if (multicast) iso_group(group, map);
+
+    // feeds of every input of input module 0 that run on into the pause
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      if (unicast)
+        for (int i = 0; i < pairs; i++)
+        iso_feed(FEED_PACED, a, first + i, cls, unicast_load, warm - 400, warm + 400);
+      if (multicast)
+        iso_feed(FEED_MULTICAST, a, group, cls, multicast_load, warm - 400, warm + 400);
+    end
+    for (int i = 0; i < pairs; i++) iso_pause(first + i, cls, warm);
+    iso_feed(FEED_PACED, 0, beside, cls, rate, warm + 600, -1);
+    for (int i = 0; i < pairs; i++)
+      $display(
+          "%s: paused pair %0d.%0d fed by ports 0 to %0d%s",
+          test_name,
+          first + i,
+          cls,
+          MOD_PORTS - 1,
+          unicast ? "" : " through multicast only"
+      );
+    if (multicast)
+      $display(
+          "%s: multicast of class %0d to group %0d (ports 0x%0h) from ports 0 to %0d",
+          test_name,
+          cls,
+          group,
+          map,
+          MOD_PORTS - 1
+      );
+    what =
+        $sformatf("pairs=%0d%s%s", pairs, unicast ? " unicast" : "", multicast ? " multicast" : "");
+    iso_compare(warm, beside, cls, rate, what);
+  endtask
+
+  // one input bursts into eight pairs in turn and each pair is paused while its burst runs, beside
+  // a half-rate flow of that class from the same input; a multicast burst to a paused member may
+  // follow
+  task automatic test_pause_in_turn();
+    int warm = 1000;
+    int burst = 240;
+    int pause_delay = 40;
+    int pairs = 8;
+    int cls = 2;
+    real rate = 0.5;
+    bit multicast = $test$plusargs("multicast");
+    int first = MOD_PORTS;
+    int beside;
+    int group = 6;
+    longint map;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    if (pairs > PORTS - MOD_PORTS - 3) pairs = PORTS - MOD_PORTS - 3;
+    beside = first + pairs + 1;
+    map = (64'h1 << first) | (64'h1 << (first + pairs + 2));
+    iso_clear();
+    if (multicast) iso_group(group, map);
+    iso_feed(FEED_PACED, 0, beside, cls, rate, 0, -1);
+    for (int i = 0; i < pairs; i++) begin
+      iso_feed(FEED_PACED, 0, first + i, cls, 1.0, warm + i * burst, warm + (i + 1) * burst);
+      iso_pause(first + i, cls, warm + i * burst + pause_delay);
+    end
+    if (multicast)
+      iso_feed(FEED_MULTICAST, 0, group, cls, 1.0, warm + pairs * burst,
+               warm + (pairs + 1) * burst);
+    $display("%s: port 0 bursts into ports %0d to %0d class %0d for %0d cycles each%s", test_name,
+             first, first + pairs - 1, cls, burst, multicast ? $sformatf
+             (", then into group %0d (ports 0x%0h)", group, map) : "");
+    iso_compare(warm, beside, cls, rate, $sformatf(
+                "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
+  endtask
+
+  // n - 1 inputs of one input module share one port, the last input of that module sends to
+  // another port of the same output module, all in one class
+  task automatic test_hot_spot();
+    int warm = 1000;
+    int cls = CLASSES - 1;
+    int hot = MOD_PORTS;
+    int second = MOD_PORTS + 1;
+    real rates[2];
+    int ports[2] = '{hot, second};
+    for (int a = 0; a < MOD_PORTS - 1; a++)
+      flo_model_add_paced(a, hot, cls, 1.0 / real'(MOD_PORTS - 1), cycle, -1);
+    flo_model_add_paced(MOD_PORTS - 1, second, cls, 1.0, cycle, -1);
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    foreach (ports[i])
+      rates[i] = real'(count(COUNT_DELIVERED_DST, ports[i])) / real'(line_slots(cycles));
+    $display(
+        "RESULT hot_spot class=%0d shared_port=%0d rate=%.4f single_port=%0d rate=%.4f limit=0.99",
+        cls, hot, rates[0], second, rates[1]);
+    print_shares();
+    foreach (ports[i])
+      check(rates[i] >= 0.99, $sformatf("port %0d received %.4f of line rate", ports[i], rates[i]));
+    drain();
+  endtask
+
+  // a class-0 flow at one cell every two slots and sparse class-0 cells to other ports, all from
+  // one input, beside full class-3 load from every input
+  task automatic test_class0_free_queue();
+    int src = 0;
+    int pinned = MOD_PORTS + 1;
+    int others[3] = '{2, 2 * MOD_PORTS + 2, PORTS - 1};
+    longint worst;
+    flo_model_add_bernoulli(-1, 1.0, 0.0, CLASSES - 1, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_paced(src, pinned, 0, 0.5, cycle, -1);
+    foreach (others[i]) flo_model_add_flow(src, others[i], 0, 0.02, cycle, -1);
+    wait_cycles(cycles);
+    worst = count(COUNT_LAT_MAX, 0);
+    $display("RESULT class0_free_queue max=%0d cells=%0d limit=%0d", worst, count(
+             COUNT_LAT_CELLS, 0), LOADED_LIMIT);
+    check(
+        worst <= LOADED_LIMIT, $sformatf(
+        "class-0 latency %0d above %0d beside a class-%0d backlog", worst, LOADED_LIMIT, CLASSES - 1
+        ));
+    drain();
+  endtask
+
+  // multicast at line rate from one port to every port, then from every port of input module 0
+  // to disjoint groups
+  task automatic test_multicast_rate();
+    int  warm = 500;
+    int  cls = CLASSES > 1 ? 1 : 0;
+    int  src = 0;
+    int  group = 1;
+    real worst = 2.0;
+    int  worst_port = 0;
+    real total = 0.0;
+    int  members = 0;
+    group_set(group, all_ports());
+    flo_model_add_multicast(src, group, cls, 1.0, cycle, -1);
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    for (int d = 0; d < PORTS; d++) begin
+      real rate = real'(count(
+          COUNT_DELIVERED_MC_PAIR, d * CLASSES + cls
+      )) / real'(line_slots(
+          cycles
+      ));
+      if (rate < worst) begin
+        worst = rate;
+        worst_port = d;
+      end
+    end
+    $display(
+        "RESULT multicast_rate source=%0d class=%0d members=%0d min_rate=%.4f port=%0d limit=0.99",
+        src, cls, PORTS, worst, worst_port);
+    check(worst >= 0.99, $sformatf(
+          "multicast of port %0d class %0d at line rate reached port %0d at %.4f of line rate",
+          src,
+          cls,
+          worst_port,
+          worst
+          ));
+    drain();
+
+    // every port of input module 0 to its own column of ports, one per output module
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      longint map = 0;
+      for (int o = 0; o < MODULES; o++) map |= 64'h1 << (o * MOD_PORTS + a);
+      group_set(group + 1 + a, map);
+      flo_model_add_multicast(a, group + 1 + a, cls, 1.0, cycle, -1);
+    end
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm + cycles);
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      real least = 2.0;
+      for (int o = 0; o < MODULES; o++) begin
+        int d = o * MOD_PORTS + a;
+        real rate = real'(count(
+            COUNT_DELIVERED_MC_PAIR, d * CLASSES + cls
+        )) / real'(line_slots(
+            cycles
+        ));
+        total += rate;
+        members++;
+        if (rate < least) least = rate;
+      end
+      $display("multicast_rate: port %0d of input module 0, least member at %.4f of line rate", a,
+               least);
+    end
+    $display(
+        "RESULT multicast_rate input_module=0 class=%0d sources=%0d mean_member_rate=%.4f (not gated)",
+        cls, MOD_PORTS, total / real'(members));
+    drain();
+  endtask
+
+  task automatic test_iso(input string name);
+    case (name)
+      "pause_parked": test_pause_parked();
+      "pause_in_turn": test_pause_in_turn();
+      "hot_spot": test_hot_spot();
+      "class0_free_queue": test_class0_free_queue();
+      "multicast_rate": test_multicast_rate();
+      default: check(0, {"unknown test ", name});
+    endcase
+  endtask
