@@ -104,14 +104,16 @@
     drain();
   endtask
 
-  // both runs, then every flow that reached no paused pair against the run without pause
-  task automatic iso_compare(int warm, int watch_port, int watch_class, real watch_load,
-                             input string what);
+  // both runs, then every flow that reached no paused pair against the run without pause; the
+  // watched flow's rate counts the window from watch_from cycles on, where it runs
+  task automatic iso_compare(int warm, int watch_from, int watch_port, int watch_class,
+                             real watch_load, input string what);
     int  change;
     real rates  [2];
     for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
     change = flo_model_flow_change(100);
-    foreach (rates[run]) rates[run] = real'(watched_cells[run]) / real'(line_slots(cycles));
+    foreach (rates[run])
+      rates[run] = real'(watched_cells[run]) / real'(line_slots(cycles - watch_from));
     $display(
         "RESULT %s %s beside_flow=%0d.%0d load=%.2f rate_without_pause=%.4f rate_with_pause=%.4f max_change=%.3f%% limit=1%%",
         test_name, what, watch_port, watch_class, watch_load, rates[0], rates[1],
@@ -132,6 +134,7 @@
   // that output module that starts once the pairs are parked
   task automatic test_pause_parked();
     int warm = 1000;
+    int beside_from = 600;
     int pairs = 1;
     int cls = 2;
     real rate = 1.0;
@@ -162,7 +165,7 @@
         iso_feed(FEED_MULTICAST, a, group, cls, multicast_load, warm - 400, warm + 400);
     end
     for (int i = 0; i < pairs; i++) iso_pause(first + i, cls, warm);
-    iso_feed(FEED_PACED, 0, beside, cls, rate, warm + 600, -1);
+    iso_feed(FEED_PACED, 0, beside, cls, rate, warm + beside_from, -1);
     for (int i = 0; i < pairs; i++)
       $display(
           "%s: paused pair %0d.%0d fed by ports 0 to %0d%s",
@@ -183,7 +186,7 @@
       );
     what =
         $sformatf("pairs=%0d%s%s", pairs, unicast ? " unicast" : "", multicast ? " multicast" : "");
-    iso_compare(warm, beside, cls, rate, what);
+    iso_compare(warm, beside_from, beside, cls, rate, what);
   endtask
 
   // one input bursts into eight pairs in turn and each pair is paused while its burst runs, beside
@@ -219,7 +222,7 @@
     $display("%s: port 0 bursts into ports %0d to %0d class %0d for %0d cycles each%s", test_name,
              first, first + pairs - 1, cls, burst, multicast ? $sformatf
              (", then into group %0d (ports 0x%0h)", group, map) : "");
-    iso_compare(warm, beside, cls, rate, $sformatf(
+    iso_compare(warm, 0, beside, cls, rate, $sformatf(
                 "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
   endtask
 
@@ -248,6 +251,37 @@
     drain();
   endtask
 
+  // class-0 latency cell by cell at the ports, to name the slowest cell of a run
+  bit class0_watch;
+  int class0_accepted[longint];
+  int class0_worst = -1;
+  int class0_worst_src;
+  int class0_worst_dst;
+  int class0_worst_cycle;
+
+  always @(posedge clk) begin
+    if (class0_watch && !rst) begin
+      for (int g = 0; g < PORTS; g++) begin
+        logic [63:0] header = s_axis_tdata[g*BEAT_BITS+:64];
+        if (s_axis_tvalid[g] && s_axis_tready[g] && !s_axis_tlast[g] && !header[10] &&
+            header[13:12] == 2'd0)
+          class0_accepted[s_axis_tdata[g*BEAT_BITS+64+:64]] = cycle;
+      end
+      for (int d = 0; d < PORTS; d++) begin
+        longint key = m_axis_tdata[d*BEAT_BITS+64+:64];
+        if (m_axis_tvalid[d] && !m_axis_tlast[d] && class0_accepted.exists(key)) begin
+          if (cycle - class0_accepted[key] > class0_worst) begin
+            class0_worst = cycle - class0_accepted[key];
+            class0_worst_src = int'(m_axis_tdata[d*BEAT_BITS+24+:6]);
+            class0_worst_dst = d;
+            class0_worst_cycle = class0_accepted[key];
+          end
+          class0_accepted.delete(key);
+        end
+      end
+    end
+  end
+
   // a class-0 flow at one cell every two slots and sparse class-0 cells to other ports, all from
   // one input, beside full class-3 load from every input
   task automatic test_class0_free_queue();
@@ -255,11 +289,15 @@
     int pinned = MOD_PORTS + 1;
     int others[3] = '{2, 2 * MOD_PORTS + 2, PORTS - 1};
     longint worst;
+    class0_watch = 1'b1;
     flo_model_add_bernoulli(-1, 1.0, 0.0, CLASSES - 1, CLASSES - 1, 1.0, cycle, -1);
     flo_model_add_paced(src, pinned, 0, 0.5, cycle, -1);
     foreach (others[i]) flo_model_add_flow(src, others[i], 0, 0.02, cycle, -1);
     wait_cycles(cycles);
     worst = count(COUNT_LAT_MAX, 0);
+    $display(
+        "class0_free_queue: slowest class-0 cell from port %0d to port %0d, accepted in cycle %0d, first beat offered %0d cycles later",
+        class0_worst_src, class0_worst_dst, class0_worst_cycle, class0_worst);
     $display("RESULT class0_free_queue max=%0d cells=%0d limit=%0d", worst, count(
              COUNT_LAT_CELLS, 0), LOADED_LIMIT);
     check(
