@@ -88,6 +88,7 @@ parentheses ran that line of its list.
 | 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.172% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows`), listed below |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
+| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.951 of line rate, slowest flow 0.9425 (port 42) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
