@@ -10,32 +10,83 @@ module flo_im_store_inv #(
 
   `include "flo_defs.vh"
 
-  // addresses of the stored cells of each queue, oldest first
+  localparam int COUNT_W = $clog2(IM_DEPTH + 1);
+
+  // addresses of the stored cells of each queue, oldest first, and the
+  // recycled addresses in the order they were freed
   int cells[QUEUES][$];
+  int freed[$];
   logic [IM_DEPTH-1:0] in_use;
   logic reuse;
   logic out_of_order;
+  logic lists_bad;
+  logic free_bad;
+
+  // list and free-list registers against the stored cells, the twins of the
+  // induction invariants of the proof, checked before this cycle's update
+  function automatic logic lists_ok();
+    automatic logic finishing;
+    lists_ok = 1'b1;
+    for (int q = 0; q < QUEUES; q++) begin
+      automatic int size = cells[q].size();
+      finishing = flo_im_store.done_vld_reg && (flo_im_store.done_queue_reg == q);
+      if (flo_im_store.live_reg[q] != (size != 0 || (finishing && flo_im_store.done_last_reg)))
+        lists_ok = 1'b0;
+      if (size != 0 && !finishing && flo_im_store.head_reg[q] != cells[q][0]) lists_ok = 1'b0;
+      if (size != 0 && flo_im_store.tail_reg[q] != cells[q][size-1]) lists_ok = 1'b0;
+    end
+    if (flo_im_store.rd_vld_reg) begin
+      automatic int q = flo_im_store.rd_queue_reg;
+      if (cells[q].size() == 0 || flo_im_store.rd_addr_reg != cells[q][0]) lists_ok = 1'b0;
+    end
+    if (flo_im_store.done_vld_reg) begin
+      automatic int q = flo_im_store.done_queue_reg;
+      if (flo_im_store.done_last_reg != (cells[q].size() == 0)) lists_ok = 1'b0;
+      if (cells[q].size() != 0 && flo_im_store.next_rdata != cells[q][0]) lists_ok = 1'b0;
+    end
+  endfunction
+
+  function automatic logic free_ok();
+    automatic int free_count = flo_im_store.free_count_reg;
+    free_ok = (free_count == freed.size()) &&
+        ($countones(in_use) + free_count + IM_DEPTH - flo_im_store.fresh_reg == IM_DEPTH);
+    if (flo_im_store.write_cycle && free_count != 0
+        && !(flo_im_store.done_vld_reg && free_count == 1)
+        && flo_im_store.free_rdata != freed[0]) begin
+      free_ok = 1'b0;
+    end
+    for (int a = 0; a < IM_DEPTH; a++) begin
+      if (in_use[a] && a >= flo_im_store.fresh_reg) free_ok = 1'b0;
+    end
+  endfunction
 
   always_ff @(posedge clk) begin
     if (rst) begin
       foreach (cells[q]) cells[q].delete();
+      freed.delete();
       in_use <= '0;
       reuse <= 1'b0;
       out_of_order <= 1'b0;
+      lists_bad <= 1'b0;
+      free_bad <= 1'b0;
     end else begin
       automatic logic [IM_DEPTH-1:0] used = in_use;
+      if (!lists_ok()) lists_bad <= 1'b1;
+      if (!free_ok()) free_bad <= 1'b1;
       if (flo_im_store.free_push) begin
         automatic int q = flo_im_store.rd_queue_reg;
         automatic int addr = flo_im_store.rd_addr_reg;
         if (cells[q].size() == 0 || cells[q][0] != addr || !used[addr]) out_of_order <= 1'b1;
         if (cells[q].size() != 0) void'(cells[q].pop_front());
         used[addr] = 1'b0;
+        freed.push_back(addr);
       end
       if (flo_im_store.enq) begin
         automatic int addr = flo_im_store.alloc_addr;
         if (used[addr]) reuse <= 1'b1;
         cells[flo_im_store.pend_queue].push_back(addr);
         used[addr] = 1'b1;
+        if (!flo_im_store.use_fresh && freed.size() != 0) void'(freed.pop_front());
       end
       in_use <= used;
     end
@@ -48,6 +99,12 @@ module flo_im_store_inv #(
 
   a_no_reuse :
   assert property (@(posedge clk) disable iff (rst) !reuse);
+
+  a_lists :
+  assert property (@(posedge clk) disable iff (rst) !lists_bad);
+
+  a_free_list :
+  assert property (@(posedge clk) disable iff (rst) !free_bad);
 
   a_release :
   assert property (@(posedge clk) disable iff (rst)

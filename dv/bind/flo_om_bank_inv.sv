@@ -28,10 +28,43 @@ module flo_om_bank_inv #(
   logic double_free;
   logic out_of_order;
   logic [MOD_PORTS-1:0][CLASS_W-1:0] req_class;
+  logic [MOD_PORTS-1:0] req_vld;
+  logic state_bad;
+
+  localparam int TAG_COUNT_W = $clog2(CENTERS * (2 + OM_CLASS_SHARE) + 1);
+  localparam int TAG_W = CM_W + OM_ADDR_W + HDR_LEN_W + 1;
 
   for (genvar a = 0; a < MOD_PORTS; a++) begin : g_port
     assign req_class[a] = flo_om.g_port[a].req_class_reg;
+    assign req_vld[a]   = flo_om.g_port[a].req_vld_reg;
   end
+
+  // bank maps, free addresses and tag FIFOs against the stored cells, the
+  // twins of the induction invariants of the proof, checked before this
+  // cycle's update: cells of a (port, class) are popped and awaiting release,
+  // then queued as tags, then written with their tag push pending
+  function automatic logic state_ok();
+    state_ok = flo_om.bank_used == in_use;
+    if (flo_om.phase_reg == PHASE_WRITE) begin
+      for (int b = 0; b < BANKS; b++) begin
+        automatic int addr = bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
+        if (flo_om.bank_full[b] != (&in_use[b])) state_ok = 1'b0;
+        if (!flo_om.bank_full[b] && in_use[b][addr]) state_ok = 1'b0;
+      end
+    end
+    for (int q = 0; q < QUEUES_OUT; q++) begin
+      automatic int a = q / CLASSES;
+      automatic int releasing = req_vld[a] && (req_class[a] == q % CLASSES);
+      automatic int pushing = 0;
+      automatic int count = flo_om.tag_count[q*TAG_COUNT_W+:TAG_COUNT_W];
+      automatic logic [TAG_W-1:0] head = flo_om.tag_head[q*TAG_W+:TAG_W];
+      for (int j = 0; j < CENTERS; j++) pushing += flo_om.push_vld_reg[q*CENTERS+j];
+      if (count != cells[q].size() - pushing - releasing) state_ok = 1'b0;
+      else if (count != 0 && cells[q][releasing] != head[CM_W-1:0] * OM_DEPTH
+          + head[CM_W+:OM_ADDR_W])
+        state_ok = 1'b0;
+    end
+  endfunction
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -40,8 +73,10 @@ module flo_om_bank_inv #(
       reuse <= 1'b0;
       double_free <= 1'b0;
       out_of_order <= 1'b0;
+      state_bad <= 1'b0;
     end else begin
       automatic logic [BANKS-1:0][OM_DEPTH-1:0] used = in_use;
+      if (!state_ok()) state_bad <= 1'b1;
       for (int a = 0; a < MOD_PORTS; a++) begin
         for (int j = 0; j < CENTERS; j++) begin
           automatic int b = j * MOD_PORTS + a;
@@ -81,6 +116,9 @@ module flo_om_bank_inv #(
 
   a_no_reuse :
   assert property (@(posedge clk) disable iff (rst) !reuse);
+
+  a_bank_state :
+  assert property (@(posedge clk) disable iff (rst) !state_bad);
 
 endmodule
 
