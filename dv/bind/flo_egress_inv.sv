@@ -1,0 +1,52 @@
+module flo_egress_inv #(
+    parameter int MOD_PORTS = 8,
+    parameter int CENTERS   = 8,
+    parameter int MODULES   = 8,
+    parameter int CLASSES   = 4
+) (
+    input logic clk,
+    input logic rst
+);
+
+  `include "flo_defs.vh"
+
+  localparam int OM_LAT = 3;
+
+  // a class-0 cell that waits unpaused and unflushed is dequeued within the
+  // bound of the proof, taken here with the longest run of tready low seen
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_port
+    int low_run;
+    int low_max;
+    int wait0;
+    wire taken = flo_egress.deq_vld[p] && (flo_egress.deq_class[p*CLASS_W+:CLASS_W] == 0);
+    wire waiting = flo_egress.head_vld[p*CLASSES] && !flo_egress.g_port[p].pause_reg[0]
+        && !flo_egress.flush[p] && !taken;
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        low_run <= 0;
+        low_max <= 0;
+        wait0   <= 0;
+      end else begin
+        automatic int run = flo_egress.m_axis_tready[p] ? 0 : low_run + 1;
+        low_run <= run;
+        if (run > low_max) low_max <= run;
+        wait0 <= waiting ? wait0 + 1 : 0;
+      end
+    end
+
+    a_class0_wait :
+    assert property (@(posedge clk) disable iff (rst) wait0 <= 2 * low_max + OM_LAT + 4);
+  end
+
+endmodule
+
+bind flo_egress flo_egress_inv #(
+    .MOD_PORTS(MOD_PORTS),
+    .CENTERS  (CENTERS),
+    .MODULES  (MODULES),
+    .CLASSES  (CLASSES)
+) u_flo_egress_inv (
+    .clk(clk),
+    .rst(rst)
+);

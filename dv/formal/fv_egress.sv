@@ -1,0 +1,184 @@
+module fv_egress #(
+    parameter int MOD_PORTS = 2,
+    parameter int CENTERS   = 2,
+    parameter int MODULES   = 2,
+    parameter int CLASSES   = 4,
+    parameter int READY_GAP = 2
+) (
+    input logic clk,
+    input logic [MOD_PORTS*CLASSES-1:0] head_vld,
+    input logic [MOD_PORTS*CLASSES*7-1:0] head_len,
+    input logic [MOD_PORTS-1:0] rd_poison,
+    input logic [MOD_PORTS*CLASSES-1:0] pause,
+    input logic [MOD_PORTS-1:0] m_axis_tready,
+    input logic [CLASSES*12-1:0] quantum_choice
+);
+
+  `include "flo_defs.vh"
+
+  localparam int QUEUES_OUT = MOD_PORTS * CLASSES;
+  localparam int OM_LAT = 3;
+  localparam int WAIT_W = 8;
+
+  logic rst = 1'b1;
+  logic write_cycle;
+  always_ff @(posedge clk) begin
+    rst <= 1'b0;
+    write_cycle <= rst || !write_cycle;
+  end
+
+  // quanta take any value in reset and hold it afterwards
+  logic [CLASSES*QUANTUM_W-1:0] quantum;
+  always_ff @(posedge clk) begin
+    if (rst) quantum <= quantum_choice;
+  end
+
+  logic [MOD_PORTS-1:0] deq_vld;
+  logic [MOD_PORTS*CLASS_W-1:0] deq_class;
+  logic [MOD_PORTS-1:0] deq_drop;
+  logic [MOD_PORTS-1:0] rd_vld;
+  logic [MOD_PORTS*CLASS_W-1:0] rd_class;
+  logic [MOD_PORTS-1:0] m_axis_tvalid;
+
+  flo_egress #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_egress (
+      .clk              (clk),
+      .rst              (rst),
+      .head_vld         (head_vld),
+      .head_len         (head_len),
+      .deq_vld          (deq_vld),
+      .deq_class        (deq_class),
+      .deq_drop         (deq_drop),
+      .rd_vld           (rd_vld),
+      .rd_data          ('0),
+      .rd_poison        (rd_poison),
+      .rd_class         (rd_class),
+      .rd_stamp         ('0),
+      .pause            (pause),
+      .flush            ('0),
+      .quantum          (quantum),
+      .m_axis_tvalid    (m_axis_tvalid),
+      .m_axis_tready    (m_axis_tready),
+      .m_axis_tdata     (),
+      .m_axis_tlast     (),
+      .flush_empty      (),
+      .cell_out_vld     (),
+      .cell_out_class   (),
+      .cell_out_latency (),
+      .poison_drop_vld  (),
+      .poison_drop_class(),
+      .flush_drop_vld   (),
+      .flush_drop_class ()
+  );
+
+  // the output module: a queue stays non-empty until it is dequeued, its
+  // head is 1 to MAX_PAYLOAD bytes, and a dequeued cell arrives three cycles
+  // later
+  logic [MOD_PORTS-1:0][OM_LAT-1:0] om_vld;
+  logic [MOD_PORTS-1:0][OM_LAT-1:0][CLASS_W-1:0] om_class;
+  logic [QUEUES_OUT-1:0] kept;
+  logic [MOD_PORTS-1:0][CLASSES-1:0] taken;
+  logic [MOD_PORTS-1:0] low_run_full;
+  logic [MOD_PORTS-1:0][$clog2(READY_GAP+1)-1:0] low_run;
+
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_om
+    wire [CLASS_W-1:0] cls = deq_class[p*CLASS_W+:CLASS_W];
+    for (genvar c = 0; c < CLASSES; c++) begin : g_take
+      assign taken[p][c] = deq_vld[p] && cls == c && head_vld[p*CLASSES+c];
+    end
+    assign rd_vld[p] = om_vld[p][OM_LAT-1];
+    assign rd_class[p*CLASS_W+:CLASS_W] = om_class[p][OM_LAT-1];
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        om_vld[p]  <= '0;
+        low_run[p] <= '0;
+      end else begin
+        om_vld[p]  <= {om_vld[p][OM_LAT-2:0], |taken[p]};
+        low_run[p] <= m_axis_tready[p] ? '0 : low_run[p] + 1'b1;
+      end
+      om_class[p] <= {om_class[p][OM_LAT-2:0], cls};
+      for (int c = 0; c < CLASSES; c++) kept[p*CLASSES+c] <= head_vld[p*CLASSES+c] && !taken[p][c];
+    end
+  end
+
+  always_comb begin
+    if (rst) assume (head_vld == '0);
+    for (int p = 0; p < MOD_PORTS; p++) begin
+      assume (m_axis_tready[p] || low_run[p] < READY_GAP);
+      for (int c = 0; c < CLASSES; c++) begin
+        if (!rst && kept[p*CLASSES+c]) assume (head_vld[p*CLASSES+c]);
+        assume (head_len[(p*CLASSES+c)*7+:7] != 0 && head_len[(p*CLASSES+c)*7+:7] <= MAX_PAYLOAD);
+      end
+    end
+  end
+
+  // cycles a class-0 cell has waited unpaused at each port
+  logic [MOD_PORTS-1:0][WAIT_W-1:0] wait0;
+
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_wait
+    wire waiting = head_vld[p*CLASSES] && !u_egress.g_port[p].pause_reg[0] && !taken[p][0];
+    always_ff @(posedge clk) begin
+      if (rst) wait0[p] <= '0;
+      else wait0[p] <= waiting ? wait0[p] + 1'b1 : '0;
+    end
+    always_comb begin
+      if (!rst) a_class0_wait : assert (wait0[p] <= 2 * READY_GAP + OM_LAT + 4);
+    end
+  end
+
+  // induction invariants: cells dequeued and not yet sent, in the output
+  // module, the two-cell buffer and the output register
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_flight
+    wire [1:0] buf_count = u_egress.g_port[p].buf_count_reg;
+    wire out_vld = u_egress.g_port[p].out_vld_reg;
+    wire out_beat = u_egress.g_port[p].out_beat_reg;
+    wire [CLASS_W-1:0] out_class = u_egress.g_port[p].out_class_reg;
+    logic [2:0] in_om;
+    always_comb begin
+      in_om = '0;
+      for (int k = 0; k < OM_LAT; k++) in_om += om_vld[p][k];
+    end
+    always_comb begin
+      if (!rst) begin
+        h_low_run :
+        assert (low_run[p] <= READY_GAP && write_cycle == (u_egress.phase_reg == PHASE_WRITE));
+        h_buffer : assert (buf_count <= 2 && (out_vld || !out_beat));
+        h_room : assert (u_egress.g_port[p].room_reg == in_om + buf_count + out_vld);
+        h_om_phase :
+        assert (!(om_vld[p][0] && write_cycle) && !(om_vld[p][1] && !write_cycle)
+            && !(om_vld[p][2] && write_cycle));
+      end
+    end
+    for (genvar c = 1; c < CLASSES; c++) begin : g_deficit
+      wire signed [DEFICIT_W-1:0] deficit =
+          u_egress.g_port[p].deficit_reg[(c-1)*DEFICIT_W+:DEFICIT_W];
+      wire signed [DEFICIT_W:0] quantum_c = {2'b00, quantum[c*QUANTUM_W+:QUANTUM_W]};
+      always_comb begin
+        if (!rst) begin
+          h_deficit : assert (deficit > -MAX_PAYLOAD && deficit <= quantum_c);
+        end
+      end
+    end
+    for (genvar c = 0; c < CLASSES; c++) begin : g_class
+      logic [2:0] pending;
+      always_comb begin
+        pending = '0;
+        for (int k = 0; k < OM_LAT; k++) pending += om_vld[p][k] && om_class[p][k] == c;
+        for (int k = 0; k < 2; k++) begin
+          pending += k < buf_count && u_egress.g_port[p].buf_class_reg[k] == c;
+        end
+        pending += out_vld && !out_beat && out_class == c;
+      end
+      always_comb begin
+        if (!rst) begin
+          h_pend : assert (u_egress.g_port[p].pend_reg[c*2+:2] == pending);
+        end
+      end
+    end
+  end
+
+endmodule
