@@ -13,7 +13,7 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top lint-units test test-long elab coverage formal model mutants mutants-draw clean
+.PHONY: all ci lint lint-top lint-units test test-long elab coverage formal formal-induct model mutants mutants-draw clean
 
 all: ci
 
@@ -53,18 +53,30 @@ elab: elab-top
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
-# formal: proofs at C(2,2,2) with two classes. Anything but a pass,
-# an undecided proof included, stops the target
+# formal: proofs at C(2,2,2), two at a time. Each job has its own time limit
+# in its .sby file, and anything but a pass, an undecided proof or a time-out
+# included, fails the target
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
+FORMAL_PARALLEL ?= 2
 
 formal:
 	mkdir -p $(BUILD)/formal
-	@for job in $(FORMAL_JOBS); do \
-	    name=$$(basename $$job .sby); \
-	    sby -f --prefix $(BUILD)/formal/$$name $$job > $(BUILD)/formal/$$name.log 2>&1 \
-	        || { tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; }; \
-	    grep -h "DONE" $(BUILD)/formal/$$name.log; \
-	done
+	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I{} sh -c ' \
+	    name=$$(basename {} .sby); \
+	    if sby -f --prefix $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; then \
+	        grep -h "DONE" $(BUILD)/formal/$$name.log; \
+	    else \
+	        tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; \
+	    fi'
+
+# formal-induct: k-induction of the three cell stores with their shadow
+# invariants, outside ci because it does not finish within its limits
+formal-induct:
+	mkdir -p $(BUILD)/formal-induct
+	@printf '%s\n' $(wildcard dv/formal/induct/*.sby) | xargs -P $(FORMAL_PARALLEL) -I{} sh -c ' \
+	    name=$$(basename {} .sby); \
+	    sby -f --prefix $(BUILD)/formal-induct/$$name {} > $(BUILD)/formal-induct/$$name.log 2>&1; \
+	    grep -h "DONE" $(BUILD)/formal-induct/$$name.log'
 
 # model: protocol models, outside ci
 model:

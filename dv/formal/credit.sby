@@ -4,6 +4,7 @@ om_cm
 
 [options]
 mode prove
+timeout 120
 
 [engines]
 smtbmc yices

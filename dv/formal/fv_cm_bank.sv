@@ -1,8 +1,8 @@
 module fv_cm_bank #(
     parameter int MOD_PORTS = 2,
-    parameter int CENTERS = 2,
-    parameter int MODULES = 2,
-    parameter int CLASSES = 2
+    parameter int CENTERS   = 2,
+    parameter int MODULES   = 2,
+    parameter int CLASSES   = 2
 ) (
     input logic clk,
     input logic wr_vld,
@@ -19,6 +19,8 @@ module fv_cm_bank #(
   localparam int LOC_W = $clog2(LOCS);
   localparam int BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam int COUNT_W = $clog2(CM_DEPTH + 1);
+  localparam int SEQ_W = COUNT_W;
+  localparam int NEXT_W = CM_ADDR_W + MOD_PORTS;
 
   logic rst = 1'b1;
   logic read_cycle;
@@ -58,24 +60,34 @@ module fv_cm_bank #(
       .overflow   (overflow)
   );
 
-  // cells stored per location, from writes and reads
-  logic [LOCS-1:0][COUNT_W-1:0] stored;
-  logic [COUNT_W-1:0] total;
   wire do_write = wr_vld && !read_cycle;
+  wire do_sel = sel_vld && !read_cycle;
   wire do_read = u_bank.rd_vld_reg && read_cycle;
   wire [LOC_W-1:0] read_loc = u_bank.rd_loc_reg;
   wire [CM_ADDR_W-1:0] read_addr = u_bank.rd_addr_reg;
   wire [CM_ADDR_W-1:0] write_addr = u_bank.alloc_addr;
 
+  // cells written and read per location, and their difference
+  logic [LOCS-1:0][SEQ_W-1:0] enq_seq;
+  logic [LOCS-1:0][SEQ_W-1:0] deq_seq;
+  logic [LOCS-1:0][SEQ_W-1:0] stored;
+  logic [COUNT_W-1:0] total;
+
   always_comb begin
     total = '0;
-    for (int l = 0; l < LOCS; l++) total += stored[l];
+    for (int l = 0; l < LOCS; l++) begin
+      stored[l] = enq_seq[l] - deq_seq[l];
+      total += stored[l];
+    end
   end
 
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LOCS; l++) begin
-      if (rst) stored[l] <= '0;
-      else stored[l] <= stored[l] + (do_write && wr_loc == l) - (do_read && read_loc == l);
+    if (rst) begin
+      enq_seq <= '0;
+      deq_seq <= '0;
+    end else begin
+      if (do_write) enq_seq[wr_loc] <= enq_seq[wr_loc] + 1'b1;
+      if (do_read) deq_seq[read_loc] <= deq_seq[read_loc] + 1'b1;
     end
   end
 
@@ -133,5 +145,126 @@ module fv_cm_bank #(
       if (done) a_read_once : assert (!(do_read && read_addr == watch_addr));
     end
   end
+
+`ifdef INDUCTION
+  // shadow of every address: held, its location and its place in it, or
+  // its slot in the recycled list once freed
+  logic [CM_DEPTH-1:0] used;
+  logic [CM_DEPTH-1:0][LOC_W-1:0] owner;
+  logic [CM_DEPTH-1:0][SEQ_W-1:0] seq;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      used <= '0;
+    end else begin
+      if (do_write) begin
+        used[write_addr]  <= 1'b1;
+        owner[write_addr] <= wr_loc;
+        seq[write_addr]   <= enq_seq[wr_loc];
+      end
+      if (do_read) begin
+        used[read_addr] <= 1'b0;
+        seq[read_addr]  <= u_bank.free_fifo.wr_ptr_reg;
+      end
+    end
+  end
+
+  // induction invariants, location lists
+  wire [LOCS*CM_ADDR_W-1:0] head = u_bank.head_reg;
+  wire [LOCS*CM_ADDR_W-1:0] tail = u_bank.tail_reg;
+  wire [LOCS-1:0] empty = u_bank.empty_reg;
+  wire [LOCS*COUNT_W-1:0] wait_count = u_bank.wait_reg;
+  wire [COUNT_W-1:0] fresh = u_bank.fresh_reg;
+  wire [NEXT_W-1:0] successor = u_bank.successor;
+  wire [COUNT_W-1:0] free_count = u_bank.free_fifo.count_reg;
+  wire [CM_ADDR_W-1:0] free_rd = u_bank.free_fifo.rd_ptr_reg;
+  wire [CM_ADDR_W-1:0] free_wr = u_bank.free_fifo.wr_ptr_reg;
+
+  function automatic logic [COUNT_W-1:0] ring_offset(input logic [CM_ADDR_W-1:0] slot);
+    ring_offset = (slot >= free_rd) ? slot - free_rd : slot + CM_DEPTH - free_rd;
+  endfunction
+
+  always_comb begin
+    if (!rst) begin
+      h_phase : assert (!u_bank.rd_vld_reg || read_cycle);
+      h_fresh : assert (fresh <= CM_DEPTH);
+      h_total : assert (total <= CM_DEPTH && total == $countones(used));
+      h_space : assert (total + free_count + CM_DEPTH - fresh == CM_DEPTH);
+      h_ring :
+      assert (free_rd < CM_DEPTH && free_wr < CM_DEPTH && free_count <= CM_DEPTH && ring_offset(
+          free_wr
+      ) == (free_count == CM_DEPTH ? 0 : free_count));
+      if (u_bank.rd_vld_reg) begin
+        h_pick :
+        assert (read_loc < LOCS && !empty[read_loc]
+            && read_addr == head[read_loc*CM_ADDR_W+:CM_ADDR_W]);
+        if (seq[read_addr] != enq_seq[read_loc] - 1'b1) begin
+          h_successor : assert (successor == u_bank.next_ram.flops.mem_reg[read_addr]);
+        end
+      end
+      h_watch : assert (!(watching && done));
+      if (watching || done) h_watch_addr : assert (watch_addr < CM_DEPTH);
+      if (watching) begin
+        h_watch_cell :
+        assert (used[watch_addr] && owner[watch_addr] == watch_loc
+            && seq[watch_addr] - deq_seq[watch_loc] == ahead);
+      end
+      if (done) h_watch_done : assert (!used[watch_addr]);
+    end
+  end
+
+  for (genvar l = 0; l < LOCS; l++) begin : g_loc
+    wire [CM_ADDR_W-1:0] h = head[l*CM_ADDR_W+:CM_ADDR_W];
+    wire [CM_ADDR_W-1:0] t = tail[l*CM_ADDR_W+:CM_ADDR_W];
+    wire picked = u_bank.rd_vld_reg && read_loc == l;
+    always_comb begin
+      if (!rst) begin
+        h_stored : assert (stored[l] <= CM_DEPTH);
+        h_empty : assert (empty[l] == (stored[l] == 0));
+        h_wait : assert (wait_count[l*COUNT_W+:COUNT_W] == stored[l] - picked);
+        h_nonempty : assert (nonempty[l] == (stored[l] != picked));
+        if (!empty[l]) begin
+          h_head : assert (h < CM_DEPTH && used[h] && owner[h] == l && seq[h] == deq_seq[l]);
+          h_tail : assert (t < CM_DEPTH && used[t] && owner[t] == l && seq[t] == enq_seq[l] - 1'b1);
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < CM_DEPTH; a++) begin : g_addr
+    wire [NEXT_W-1:0] link = u_bank.next_ram.flops.mem_reg[a];
+    wire [CM_ADDR_W-1:0] n = link[CM_ADDR_W-1:0];
+    wire [CM_ADDR_W-1:0] f = u_bank.free_fifo.data_reg[a];
+    logic distinct;
+    always_comb begin
+      distinct = 1'b1;
+      for (int b = a + 1; b < CM_DEPTH; b++) begin
+        if (used[a] && used[b] && owner[a] == owner[b] && seq[a] == seq[b]) distinct = 1'b0;
+      end
+    end
+    always_comb begin
+      if (!rst) begin
+        h_distinct : assert (distinct);
+        if (used[a]) begin
+          h_used_fresh : assert (a < fresh);
+          h_owner : assert (owner[a] < LOCS && seq[a] - deq_seq[owner[a]] < stored[owner[a]]);
+          if (seq[a] != enq_seq[owner[a]] - 1'b1) begin
+            h_link :
+            assert (n < CM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1);
+          end
+        end
+        if (!used[a] && a < fresh) begin
+          h_free_slot :
+          assert (seq[a] < CM_DEPTH && ring_offset(
+              seq[a]
+          ) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a);
+        end
+        if (ring_offset(a) < free_count) begin
+          h_free_entry : assert (f < fresh && !used[f] && seq[f] == a);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

@@ -1,8 +1,8 @@
 module fv_im_store #(
     parameter int MOD_PORTS = 2,
-    parameter int CENTERS = 2,
-    parameter int MODULES = 2,
-    parameter int CLASSES = 2
+    parameter int CENTERS   = 2,
+    parameter int MODULES   = 2,
+    parameter int CLASSES   = 2
 ) (
     input logic clk,
     input logic admit_vld,
@@ -22,7 +22,7 @@ module fv_im_store #(
   logic rst = 1'b1;
   logic phase;
   always_ff @(posedge clk) begin
-    rst <= 1'b0;
+    rst   <= 1'b0;
     phase <= rst ? PHASE_WRITE : !phase;
   end
 
@@ -71,7 +71,7 @@ module fv_im_store #(
   // cells stored and cells not yet granted, per queue
   logic [QUEUES-1:0][COUNT_W-1:0] stored;
   logic [QUEUES-1:0][COUNT_W-1:0] waiting;
-  logic [COUNT_W-1:0] total;
+  logic [COUNT_W:0] total;
   logic [2:0] pending;
   wire do_write = u_store.enq;
   wire [QUEUE_W-1:0] write_queue = u_store.pend_queue;
@@ -100,13 +100,15 @@ module fv_im_store #(
     end
   end
 
-  // admission keeps a cell's queue ahead of it and a free address for it,
-  // and the dispatcher grants only cells not yet granted
+  // admission keeps a cell's queue ahead of it and an address for every cell
+  // admitted and not yet released, and the dispatcher grants only cells not
+  // yet granted
   always_comb begin
     if (rst) assume (!admit_vld && !cell_vld && !gnt_vld);
-    if (admit_vld) assume (admit_queue < QUEUES && (pending < PENDING_DEPTH || cell_vld));
+    if (admit_vld)
+      assume (admit_queue < QUEUES && (pending < PENDING_DEPTH || cell_vld)
+        && total + pending < IM_DEPTH);
     if (cell_vld) assume (phase == PHASE_WRITE && pending != 0);
-    if (cell_vld && cell_keep) assume (total < IM_DEPTH);
     if (gnt_vld) assume (phase == PHASE_WRITE && gnt_queue < QUEUES && waiting[gnt_queue] != 0);
   end
 
@@ -157,5 +159,167 @@ module fv_im_store #(
       if (done) a_read_once : assert (!(do_read && read_addr == watch_addr));
     end
   end
+
+`ifdef INDUCTION
+  // shadow of every address: held, its queue and its place in it, or its
+  // slot in the recycled list once freed
+  localparam int SEQ_W = IM_ADDR_W;
+  localparam int SEQ_N = 1 << SEQ_W;
+  logic [IM_DEPTH-1:0] used;
+  logic [IM_DEPTH-1:0][QUEUE_W-1:0] owner;
+  logic [IM_DEPTH-1:0][SEQ_W-1:0] seq;
+  logic [QUEUES-1:0][SEQ_W-1:0] enq_seq;
+  logic [QUEUES-1:0][SEQ_W-1:0] deq_seq;
+  logic [IM_ADDR_W-1:0] addr_of[QUEUES*SEQ_N];
+  logic [COUNT_W-1:0] used_count;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      used <= '0;
+      enq_seq <= '0;
+      deq_seq <= '0;
+    end else begin
+      if (do_write) begin
+        used[write_addr] <= 1'b1;
+        owner[write_addr] <= write_queue;
+        seq[write_addr] <= enq_seq[write_queue];
+        enq_seq[write_queue] <= enq_seq[write_queue] + 1'b1;
+      end
+      if (do_read) begin
+        used[read_addr] <= 1'b0;
+        seq[read_addr] <= u_store.free_wr_ptr_reg;
+        deq_seq[read_queue] <= deq_seq[read_queue] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (do_write) addr_of[write_queue*SEQ_N+enq_seq[write_queue]] <= write_addr;
+  end
+
+  always_comb begin
+    used_count = '0;
+    for (int a = 0; a < IM_DEPTH; a++) used_count += used[a];
+  end
+
+  // induction invariants
+  wire write_cycle = phase == PHASE_WRITE;
+  wire [COUNT_W-1:0] fresh = u_store.fresh_reg;
+  wire [COUNT_W-1:0] free_count = u_store.free_count_reg;
+  wire [IM_ADDR_W-1:0] free_rd = u_store.free_rd_ptr_reg;
+  wire [IM_ADDR_W-1:0] free_wr = u_store.free_wr_ptr_reg;
+  wire done_vld = u_store.done_vld_reg;
+  wire [QUEUE_W-1:0] done_queue = u_store.done_queue_reg;
+  wire [IM_ADDR_W-1:0] next_read = u_store.next_rdata;
+  wire [IM_ADDR_W-1:0] free_read = u_store.free_rdata;
+
+  function automatic logic [COUNT_W-1:0] ring_offset(input logic [IM_ADDR_W-1:0] slot);
+    ring_offset = (slot >= free_rd) ? slot - free_rd : slot + IM_DEPTH - free_rd;
+  endfunction
+
+  always_comb begin
+    if (!rst) begin
+      h_phase : assert (!(u_store.rd_vld_reg && write_cycle) && !(done_vld && !write_cycle));
+      h_fresh : assert (fresh <= IM_DEPTH);
+      h_total :
+      assert (total == used_count && total + pending <= IM_DEPTH
+          && pending == u_store.pend_count && pending <= PENDING_DEPTH);
+      h_space : assert (used_count + free_count + IM_DEPTH - fresh == IM_DEPTH);
+      if (done_vld) h_admitted : assert (total + pending < IM_DEPTH);
+      h_ring :
+      assert (free_rd < IM_DEPTH && free_wr < IM_DEPTH && free_count <= IM_DEPTH && ring_offset(
+          free_wr
+      ) == (free_count == IM_DEPTH ? 0 : free_count));
+      if (write_cycle && free_count != 0 && !(done_vld && free_count == 1)) begin
+        h_free_read : assert (free_read == u_store.free_ram.flops.mem_reg[free_rd]);
+      end
+      if (u_store.rd_vld_reg) begin
+        h_grant :
+        assert (read_queue < QUEUES && u_store.live_reg[read_queue]
+            && read_addr == u_store.head_reg[read_queue] && read_addr < IM_DEPTH
+            && used[read_addr] && owner[read_addr] == read_queue
+            && seq[read_addr] == deq_seq[read_queue]);
+      end
+      if (done_vld) begin
+        h_done :
+        assert (done_queue < QUEUES && u_store.done_hit_reg == (1 << done_queue)
+            && u_store.done_last_reg == (stored[done_queue] == 0));
+        if (stored[done_queue] != 0) begin
+          h_done_next :
+          assert (next_read < IM_DEPTH && used[next_read]
+              && owner[next_read] == done_queue && seq[next_read] == deq_seq[done_queue]);
+        end
+      end else begin
+        h_done_hit : assert (u_store.done_hit_reg == '0);
+      end
+      h_watch : assert (!(watching && done));
+      if (watching || done) h_watch_addr : assert (watch_addr < IM_DEPTH);
+      if (watching) begin
+        h_watch_cell :
+        assert (watch_queue < QUEUES && used[watch_addr]
+            && owner[watch_addr] == watch_queue
+            && seq[watch_addr] - deq_seq[watch_queue] == ahead);
+      end
+      if (done) h_watch_done : assert (!used[watch_addr]);
+    end
+  end
+
+  for (genvar p = 0; p < PENDING_DEPTH; p++) begin : g_pending
+    wire [1:0] offset = p - u_store.pending.rd_ptr_reg;
+    always_comb begin
+      if (!rst && offset < pending) h_pending : assert (u_store.pending.data_reg[p] < QUEUES);
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    wire [IM_ADDR_W-1:0] h = u_store.head_reg[q];
+    wire [IM_ADDR_W-1:0] t = u_store.tail_reg[q];
+    wire granted = u_store.rd_vld_reg && read_queue == q;
+    wire finishing = done_vld && done_queue == q;
+    always_comb begin
+      if (!rst) begin
+        h_stored : assert (stored[q] == enq_seq[q] - deq_seq[q] && stored[q] <= IM_DEPTH);
+        h_waiting : assert (waiting[q] == stored[q] - granted);
+        h_live :
+        assert (u_store.live_reg[q] == (stored[q] != 0 || (finishing && u_store.done_last_reg)));
+        if (stored[q] != 0 && !finishing) begin
+          h_head : assert (h < IM_DEPTH && used[h] && owner[h] == q && seq[h] == deq_seq[q]);
+        end
+        if (stored[q] != 0) begin
+          h_tail : assert (t < IM_DEPTH && used[t] && owner[t] == q && seq[t] == enq_seq[q] - 1'b1);
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < IM_DEPTH; a++) begin : g_addr
+    wire [IM_ADDR_W-1:0] n = u_store.next_ram.flops.mem_reg[a];
+    wire [IM_ADDR_W-1:0] f = u_store.free_ram.flops.mem_reg[a];
+    always_comb begin
+      if (!rst) begin
+        if (used[a]) begin
+          h_used_fresh : assert (a < fresh);
+          h_owner :
+          assert (owner[a] < QUEUES
+              && seq[a] - deq_seq[owner[a]] < stored[owner[a]]
+              && addr_of[owner[a]*SEQ_N+seq[a]] == a);
+          if (seq[a] != enq_seq[owner[a]] - 1'b1) begin
+            h_link :
+            assert (n < IM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1);
+          end
+        end
+        if (!used[a] && a < fresh) begin
+          h_free_slot :
+          assert (seq[a] < IM_DEPTH && ring_offset(
+              seq[a]
+          ) < free_count && u_store.free_ram.flops.mem_reg[seq[a]] == a);
+        end
+        if (ring_offset(a) < free_count) begin
+          h_free_entry : assert (f < fresh && !used[f] && seq[f] == a);
+        end
+      end
+    end
+  end
+`endif
 
 endmodule

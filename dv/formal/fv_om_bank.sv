@@ -1,8 +1,8 @@
 module fv_om_bank #(
     parameter int MOD_PORTS = 2,
-    parameter int CENTERS = 2,
-    parameter int MODULES = 2,
-    parameter int CLASSES = 2
+    parameter int CENTERS   = 2,
+    parameter int MODULES   = 2,
+    parameter int CLASSES   = 2
 ) (
     input logic clk,
     input logic [CENTERS-1:0] s_link_vld,
@@ -112,8 +112,9 @@ module fv_om_bank #(
   always_comb begin
     if (rst) assume (s_link_vld == '0 && deq_vld == '0);
     for (int j = 0; j < CENTERS; j++) begin
-      if (tail_due[j]) assume (s_link_vld[j] && !s_link_sop[j]);
-      else if (s_link_vld[j]) assume (s_link_sop[j]);
+      if (tail_due[j])
+        assume (s_link_vld[j] && !s_link_sop[j]);
+        else if (s_link_vld[j]) assume (s_link_sop[j]);
       if (s_link_vld[j] && s_link_sop[j] && link_mc[j])
         assume (link_members[j*MOD_PORTS+:MOD_PORTS] != '0);
       assume (!u_om.link_no_room[j]);
@@ -145,8 +146,8 @@ module fv_om_bank #(
   for (genvar a = 0; a < MOD_PORTS; a++) begin : g_port
     for (genvar c = 0; c < CLASSES; c++) begin : g_class
       assign tag_do_pop[a*CLASSES+c] = u_om.g_tag_port[a].g_tag[c].tag.do_pop;
-      assign tag_count[a*CLASSES+c] = u_om.g_tag_port[a].g_tag[c].tag.count_reg;
-      assign tag_head[a*CLASSES+c] = u_om.tag_head[(a*CLASSES+c)*TAG_W+:TAG_W];
+      assign tag_count[a*CLASSES+c]  = u_om.g_tag_port[a].g_tag[c].tag.count_reg;
+      assign tag_head[a*CLASSES+c]   = u_om.tag_head[(a*CLASSES+c)*TAG_W+:TAG_W];
     end
   end
 
@@ -178,8 +179,8 @@ module fv_om_bank #(
       watch_addr <= u_om.bank_wr_addr[watch_bank_now*OM_ADDR_W+:OM_ADDR_W];
     end else if (written) begin
       written <= 1'b0;
-      queued <= 1'b1;
-      ahead <= tag_count[wqueue] - tag_do_pop[wqueue] + lower;
+      queued  <= 1'b1;
+      ahead   <= tag_count[wqueue] - tag_do_pop[wqueue] + lower;
     end else if (queued && tag_do_pop[wqueue]) begin
       if (ahead == 0) begin
         queued <= 1'b0;
@@ -218,7 +219,8 @@ module fv_om_bank #(
       if (queued) a_not_lost : assert (tag_count[wqueue] > ahead);
       if (queued || requested) begin
         a_held : assert (u_om.bank_used[watch_bank*OM_DEPTH+watch_addr]);
-        a_not_overwritten : assert (!(u_om.bank_we[watch_bank]
+        a_not_overwritten :
+        assert (!(u_om.bank_we[watch_bank]
             && u_om.bank_wr_addr[watch_bank*OM_ADDR_W+:OM_ADDR_W] == watch_addr));
         a_not_early : assert (queued || watch_freed);
       end
@@ -226,5 +228,191 @@ module fv_om_bank #(
       if (done) a_read_once : assert (!watch_freed);
     end
   end
+
+`ifdef INDUCTION
+  // shadow of every bank address: free, written with its tag push pending,
+  // queued at a place in its (port, class) tag FIFO, or popped with its
+  // release pending
+  localparam int SEQ_W = TAG_COUNT_W;
+  localparam int LANE_W = $clog2(CENTERS);
+  localparam int ROW_W = $clog2(TAG_LANE_DEPTH);
+  localparam logic [1:0] CELL_FREE = 2'd0;
+  localparam logic [1:0] CELL_PUSHING = 2'd1;
+  localparam logic [1:0] CELL_QUEUED = 2'd2;
+  localparam logic [1:0] CELL_RELEASING = 2'd3;
+
+  logic [BANKS-1:0][OM_DEPTH-1:0][1:0] state;
+  logic [BANKS-1:0][OM_DEPTH-1:0][CLASS_W-1:0] cls;
+  logic [BANKS-1:0][OM_DEPTH-1:0][SEQ_W-1:0] seq;
+  logic [QUEUES_OUT-1:0][SEQ_W-1:0] push_seq;
+  logic [QUEUES_OUT-1:0][SEQ_W-1:0] pop_seq;
+  wire write_cycle = u_om.phase_reg == PHASE_WRITE;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      state <= '0;
+      push_seq <= '0;
+      pop_seq <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        automatic logic [OM_ADDR_W-1:0] wa = u_om.bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
+        automatic logic [OM_ADDR_W-1:0] fa = u_om.req_addr[(b%MOD_PORTS)*OM_ADDR_W+:OM_ADDR_W];
+        if (u_om.bank_we[b]) begin
+          state[b][wa] <= CELL_PUSHING;
+          cls[b][wa]   <= u_om.link_class[(b/MOD_PORTS)*CLASS_W+:CLASS_W];
+        end
+        if (u_om.bank_free[b]) state[b][fa] <= CELL_FREE;
+      end
+      for (int q = 0; q < QUEUES_OUT; q++) begin
+        automatic logic [SEQ_W-1:0] next_seq = push_seq[q];
+        for (int j = 0; j < CENTERS; j++) begin
+          automatic int b = j * MOD_PORTS + q / CLASSES;
+          automatic logic [OM_ADDR_W-1:0] pa = u_om.push_addr_reg[b*OM_ADDR_W+:OM_ADDR_W];
+          if (u_om.push_vld_reg[q*CENTERS+j]) begin
+            state[b][pa] <= CELL_QUEUED;
+            seq[b][pa]   <= next_seq;
+            next_seq = next_seq + 1'b1;
+          end
+        end
+        push_seq[q] <= next_seq;
+        if (tag_do_pop[q]) begin
+          automatic int b = tag_head[q][CM_W-1:0] * MOD_PORTS + q / CLASSES;
+          state[b][tag_head[q][CM_W+:OM_ADDR_W]] <= CELL_RELEASING;
+          pop_seq[q] <= pop_seq[q] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // induction invariants, banks and pending pushes and releases
+  for (genvar b = 0; b < BANKS; b++) begin : g_shadow
+    localparam int J = b / MOD_PORTS;
+    localparam int P = b % MOD_PORTS;
+    wire [OM_DEPTH-1:0] used = u_om.bank_used[b*OM_DEPTH+:OM_DEPTH];
+    wire [OM_ADDR_W-1:0] free_addr = u_om.bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
+    wire [OM_ADDR_W-1:0] push_addr = u_om.push_addr_reg[b*OM_ADDR_W+:OM_ADDR_W];
+    wire [TAG_W-1:0] req_tag = u_om.g_port[P].req_tag_reg;
+    wire req_vld = u_om.g_port[P].req_vld_reg;
+    always_comb begin
+      if (!rst) begin
+        if (write_cycle) begin
+          h_free_addr :
+          assert (u_om.bank_full[b] == (&used) && (u_om.bank_full[b] || !used[free_addr]));
+        end
+        if (req_vld && req_tag[CM_W-1:0] == J) begin
+          h_release : assert (!write_cycle && state[b][req_tag[CM_W+:OM_ADDR_W]] == CELL_RELEASING);
+        end
+      end
+    end
+    for (genvar c = 0; c < CLASSES; c++) begin : g_push
+      always_comb begin
+        if (!rst && u_om.push_vld_reg[(P*CLASSES+c)*CENTERS+J]) begin
+          h_push :
+          assert (!write_cycle && state[b][push_addr] == CELL_PUSHING && cls[b][push_addr] == c);
+        end
+      end
+    end
+    for (genvar a = 0; a < OM_DEPTH; a++) begin : g_addr
+      wire [$clog2(QUEUES_OUT)-1:0] q = P * CLASSES + cls[b][a];
+      wire [SEQ_W-1:0] place = seq[b][a] - pop_seq[q];
+      wire [TAG_W-1:0] entry = tag_at(q, place);
+      always_comb begin
+        if (!rst) begin
+          h_used : assert (used[a] == (state[b][a] != CELL_FREE));
+          if (state[b][a] == CELL_PUSHING) begin
+            h_pushing :
+            assert (!write_cycle && cls[b][a] < CLASSES && push_addr == a
+                && u_om.push_vld_reg[q*CENTERS+J]);
+          end
+          if (state[b][a] == CELL_QUEUED) begin
+            h_queued :
+            assert (cls[b][a] < CLASSES && place < tag_count[q]
+                && entry[CM_W-1:0] == J && entry[CM_W+:OM_ADDR_W] == a);
+          end
+          if (state[b][a] == CELL_RELEASING) begin
+            h_releasing :
+            assert (!write_cycle && req_vld && req_tag[CM_W-1:0] == J
+                && req_tag[CM_W+:OM_ADDR_W] == a);
+          end
+        end
+      end
+    end
+  end
+
+  // induction invariants, tag FIFOs, with each entry named by its place
+  // behind the head
+  logic [TAG_W-1:0] slot_of[QUEUES_OUT][TAG_DEPTH];
+
+  function automatic logic [TAG_W-1:0] tag_at(input logic [$clog2(QUEUES_OUT)-1:0] q,
+                                              input logic [SEQ_W-1:0] place);
+    tag_at = '0;
+    for (int k = 0; k < TAG_DEPTH; k++) if (place == k) tag_at = slot_of[q][k];
+  endfunction
+
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_tag_port
+    for (genvar c = 0; c < CLASSES; c++) begin : g_tag_class
+      localparam int Q = p * CLASSES + c;
+      wire [LANE_W-1:0] head_lane = u_om.g_tag_port[p].g_tag[c].tag.head_lane_reg;
+      wire [ROW_W-1:0] head_row = u_om.g_tag_port[p].g_tag[c].tag.head_row_reg;
+      wire [LANE_W-1:0] tail_lane = u_om.g_tag_port[p].g_tag[c].tag.tail_lane_reg;
+      wire [ROW_W-1:0] tail_row = u_om.g_tag_port[p].g_tag[c].tag.tail_row_reg;
+      wire [ROW_W+LANE_W-1:0] tail_flat = {head_row, head_lane} + tag_count[Q];
+      for (genvar k = 0; k < TAG_DEPTH; k++) begin : g_slot
+        wire [ROW_W+LANE_W-1:0] flat = {head_row, head_lane} + k;
+        wire [LANE_W-1:0] lane = flat[LANE_W-1:0];
+        wire [ROW_W-1:0] row = flat[LANE_W+:ROW_W];
+        wire [TAG_W-1:0] lane_value[CENTERS];
+        for (genvar m = 0; m < CENTERS; m++) begin : g_lane
+          assign lane_value[m] = u_om.g_tag_port[p].g_tag[c].tag.g_lane[m].entry_reg[row];
+        end
+        wire [TAG_W-1:0] value = lane_value[lane];
+        wire [BANK_W-1:0] bank = value[CM_W-1:0] * MOD_PORTS + p;
+        wire [OM_ADDR_W-1:0] addr = value[CM_W+:OM_ADDR_W];
+        wire [SEQ_W-1:0] place = pop_seq[Q] + k;
+        assign slot_of[Q][k] = value;
+        always_comb begin
+          if (!rst && k < tag_count[Q]) begin
+            h_entry :
+            assert (state[bank][addr] == CELL_QUEUED && cls[bank][addr] == c
+                && seq[bank][addr] == place);
+          end
+        end
+      end
+      always_comb begin
+        if (!rst) begin
+          h_tag_count :
+          assert (tag_count[Q] == push_seq[Q] - pop_seq[Q] && tag_count[Q] <= TAG_DEPTH);
+          h_tag_tail : assert ({tail_row, tail_lane} == tail_flat);
+          if (tag_count[Q] != 0) h_tag_head : assert (tag_head[Q] == slot_of[Q][0]);
+        end
+      end
+    end
+  end
+
+  // induction invariants, watched cell
+  always_comb begin
+    if (!rst) begin
+      h_watch_one : assert (written + queued + requested + done <= 1);
+      if (written || queued || requested || done) begin
+        h_watch_where : assert (watch_bank == wlink * MOD_PORTS + wport && wclass < CLASSES);
+      end
+      if (written) begin
+        h_watch_written :
+        assert (!write_cycle && state[watch_bank][watch_addr] == CELL_PUSHING
+            && cls[watch_bank][watch_addr] == wclass);
+      end
+      if (queued) begin
+        h_watch_queued :
+        assert (state[watch_bank][watch_addr] == CELL_QUEUED
+            && cls[watch_bank][watch_addr] == wclass
+            && seq[watch_bank][watch_addr] - pop_seq[wqueue] == ahead);
+      end
+      if (requested) begin
+        h_watch_requested : assert (state[watch_bank][watch_addr] == CELL_RELEASING);
+      end
+      if (done) h_watch_done : assert (state[watch_bank][watch_addr] == CELL_FREE);
+    end
+  end
+`endif
 
 endmodule

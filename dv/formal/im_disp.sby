@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 10
+timeout 600
 
 [engines]
 smtbmc yices

@@ -1,6 +1,7 @@
 [options]
 mode bmc
 depth 15
+timeout 300
 
 [engines]
 abc bmc3
