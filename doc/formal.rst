@@ -4,13 +4,13 @@ Formal proofs
 The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
-four of them only to a bound, at C(2,2,2) with two classes, one unit at a
-time. Each unit has a harness in
-``dv/formal`` that instantiates the unit, drives its inputs freely within the
-rules of its interface, keeps a shadow count of what has been sent and not yet
-returned, and checks the invariants as immediate assertions. ``make formal``
-runs every job and fails on any result other than a pass, an undecided proof
-included.
+one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
+the ten properties below, five are proved only to a bound. Each unit has a
+harness in ``dv/formal`` that instantiates the unit, drives its inputs freely
+within the rules of its interface, keeps a shadow count of what has been sent
+and not yet returned, and checks the invariants as immediate assertions.
+``make formal`` runs every job and fails on any result other than a pass, an
+undecided proof or a time-out included.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -26,6 +26,7 @@ Harness             Unit                        Twin in the top-level tests
 ``fv_cm_bank``      ``flo_cm_bank``             ``flo_cm_bank_inv``
 ``fv_im_store``     ``flo_im_store``            ``flo_im_store_inv``
 ``fv_om_bank``      ``flo_om``                  ``flo_om_bank_inv``
+``fv_egress``       ``flo_egress``              ``flo_egress_inv``
 ==================  ==========================  ==============================
 
 Properties
@@ -62,63 +63,81 @@ release of its address.
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
 ``MODULES * (MOD_PORTS + 1)`` read cycles, which is six slots at C(2,2,2). The
-bound is reached, so it is exact.
+bound is reached, so it is exact. At the egress, a class-0 cell that is queued
+and not paused is dequeued within 11 cycles while ``tready`` is never low for
+more than two cycles in a row. The proof fixes that gap (``READY_GAP`` in
+``fv_egress``) at two, and 11 is ``2 * READY_GAP + 7``. A bound of 10 fails
+induction and was not reached from reset within 16 cycles, so 11 is an upper
+bound, not shown to be exact. It holds for every quantum and for any pause
+of the other classes, because class 0 is served at strict priority.
 
 Results
 -------
 
-Times are wall-clock times of ``make formal`` with Yosys 0.69 on the
-development machine, which was shared with other jobs. The whole target took
-about four minutes on two cores. A bounded proof covers the given number of
-cycles from reset.
+Times are the wall-clock times of each job in one run of ``make formal`` with
+Yosys 0.69 on the development machine, which was heavily shared with other
+jobs (load average near 30 on eight cores). The target runs two jobs at a
+time and took 190 s. Each job has the time limit in its ``.sby`` file, and a
+job that runs past it fails the target. A bounded proof covers the given
+number of cycles from reset.
 
-========================  =============  ============  ============  =================  ======  =====
-Property                  Scope          Abstraction   Engine        Depth              Result  Time
-========================  =============  ============  ============  =================  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    227 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    227 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    5 s
-return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    1 s
-tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    5 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    32 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    54 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    78 s
-========================  =============  ============  ============  =================  ======  =====
+========================  =============  ============  ============  =================  ======  ======  =====
+Property                  Scope          Abstraction   Engine        Depth              Result  Time    Limit
+========================  =============  ============  ============  =================  ======  ======  =====
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    30 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    30 s    600 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    7 s     120 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    7 s     120 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices  k-induction, 16    pass    16 s    300 s
+return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    2 s     120 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    6 s     120 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    75 s    300 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    64 s    300 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    113 s   300 s
+========================  =============  ============  ============  =================  ======  ======  =====
 
-The dispatcher and CM bank proofs are bounded because no unbounded proof of
-them finished. k-induction of the dispatcher at depth 8 was stopped after 11
-minutes in its last step, and at depth 2 its counts fail induction until the
-room of every candidate in the matching pipeline is stated as an invariant,
-which has not been written. abc pdr did not converge on either unit within 7
-minutes. The IM store and OM bank proofs were run as bounded model checks
-only, with bounds set by run time, which grows about fourfold with every two
-cycles past 12 in the IM store. No induction invariant that ties the free
-list and the linked lists, or the tag FIFOs, to the used addresses has been
-proved for either. For the OM, such invariants were written (the free
-address of every bank, the tag FIFO ring, and one holder per used address
-among the live tags, the pending pushes and the pending releases), but
-k-induction with them at depth 3 was stopped undecided after 10 minutes in
-the induction step, so they are not part of the harness. The IM store bound of 15 cycles covers up to seven
-enqueues and the dequeues between them, far from the 138 writes that address
-reuse needs. The OM bound of 16 cycles covers up to eight cells per link,
-half a bank. Because an OM bank hands out its lowest free address, a freed
-address is taken again within the bound, but a full bank is not reached.
-The dispatcher harness holds reset for two cycles, because the dispatcher
-registers its caps, so eight of its ten cycles carry traffic. Its 227 s were
-measured on a loaded machine, where the other rows ran on a quieter one. Its bound covers
-reset, enqueues and the first grants
+The three cell-store proofs are bounded because k-induction with the shadow
+invariants below did not finish. For the CM bank (24 addresses), the
+induction step at depth 1 with every invariant was stopped undecided at its
+10-minute limit. Two earlier runs without the free-space count (``h_space``)
+were stopped after 10 minutes each, one with the memories as SMT arrays and
+one with them mapped to flops, and abc pdr on the mapped model was still
+adding frames after 3 minutes. The IM store (138 addresses) was stopped after
+25 minutes in its induction step, before ``h_admitted`` was added, and the OM
+bank after 6 minutes. Runs with fewer invariants failed induction within a
+minute and were mended, so the remaining set is believed to be inductive, but
+this is not shown. A likely cause is that the step must rule out states in
+which distinct addresses would outnumber the places that hold them, a
+counting argument that SAT solvers handle poorly. These harnesses are kept in
+``dv/formal/induct`` with the invariants enabled (``-DINDUCTION``), and
+``make formal-induct`` runs them outside CI. The bounded jobs in
+``make formal`` run the same harnesses without the shadow.
+
+The IM store bound of 15 cycles covers up to seven enqueues and the dequeues
+between them, far from the 138 writes that address reuse needs. The OM bound
+of 16 cycles covers up to eight cells per link, half a bank. Because an OM
+bank hands out its lowest free address, a freed address is taken again within
+the bound, but a full bank is not reached. The CM bank bound of 12 cycles does
+not reach address reuse, which needs 24 writes. For all three stores the
+shadow invariants are also checked by their twins in every top-level test,
+which do reach reuse and full banks. The dispatcher harness holds reset for
+two cycles, because the dispatcher registers its caps, so eight of its ten
+cycles carry traffic. Its bound covers reset, enqueues and the first grants
 with their charges and returns. Because the caps are free, it also covers a
-location or a class share at a small cap, but not at the default caps. The
-CM bank bound of 12 cycles does not reach address reuse, which needs 24
-writes, so the twin in the top-level tests is the only check of reuse. The
-abc engines need the memories mapped before they run, because reads past the
-end of a FIFO of a depth other than a power of two leave undefined bits.
+location or a class share at a small cap, but not at the default caps.
+k-induction of the dispatcher at depth 8 was stopped after 11 minutes in its
+last step, and at depth 2 its counts fail induction until the room of every
+candidate in the matching pipeline is stated as an invariant, which has not
+been written. The dispatcher is being rewritten, and its proofs were left at
+their bound until that lands. The abc engines need the memories mapped before
+they run, because reads past the end of a FIFO of a depth other than a power
+of two leave undefined bits.
 
 Abstractions
 ------------
 
-1. Each unit is proved alone, at C(2,2,2) with two classes, from one reset.
+1. Each unit is proved alone, at C(2,2,2) with two classes (the egress with
+   four), from one reset.
    Its inputs are free apart from the interface rules below.
 2. The cap registers take any value during reset and keep it afterwards. The
    twins in the top-level tests compare occupancy with the largest cap seen
@@ -142,14 +161,23 @@ Abstractions
    ``flo_ram_sp``), so a cell is known only by its address. The next-pointer
    and free-address memories are kept.
 8. The IM store's environment follows the rules of ``flo_im_buf``: an
-   admission while the pending FIFO has room, a cell only in a write cycle
-   with an admission pending, a kept cell only while fewer than ``IM_DEPTH``
-   cells are stored, and a grant only in a write cycle to a queue with a cell
-   not yet granted.
+   admission while the pending FIFO has room and while the stored cells and
+   the pending admissions, counted at the start of the cycle, are fewer than
+   ``IM_DEPTH``, a cell only in a write cycle with an admission pending, and
+   a grant only in a write cycle to a queue with a cell not yet granted. The
+   admission rule stands for the bank's credit counts, which charge a cell
+   when it is admitted. A rule on kept cells alone would allow a cell to take
+   an address in the write cycle right after the read cycle that freed it
+   into an empty free list, which the free list cannot serve.
 9. The OM receives error-free control words. Each link sends a head beat
    followed by a tail beat in the next cycle. The credit rules upstream are
    assumed as no write to a full bank and no tag FIFO overflow. Dequeues,
    their class and the drop flag are free.
+10. The egress sees the output module as it is: a non-empty queue stays
+    non-empty until it is dequeued, a head holds 1 to ``MAX_PAYLOAD`` bytes,
+    and a dequeued cell arrives three cycles later with any poison flag.
+    ``tready`` is never low for more than ``READY_GAP`` (two) cycles in a
+    row, flush is off, and pause and the quanta are free.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -170,7 +198,49 @@ FIFO against the watched position, the pool, class and room registers of the
 scheduler against its counts, the distance of the class-0 round-robin pointer
 to a waiting request, and in the dispatcher the queue counts, the member FIFO
 counts, the per-CM load and the output modules of a grant in its last stage
-against the shadow.
+against the shadow. The egress room and per-class pending counts are tied to
+the cells in the output module, the two-cell buffer and the output register,
+and every DWRR deficit lies above ``-MAX_PAYLOAD`` and at most the class's
+quantum.
+
+For the three cell stores the induction harnesses keep a shadow of every
+address: whether it holds a cell, its queue or location, and its place in
+it, counted from the enqueue count of that queue, or its slot in the recycled
+list once freed. The invariants, written for the induction jobs only, are:
+
+============================  =================================================
+Invariant                     Statement
+============================  =================================================
+head and tail                 the head and tail register of a non-empty queue
+                              name its oldest and newest cell, and the empty
+                              flag or live bit matches the count
+links                         the next pointer of every stored cell but the
+                              newest names the cell one place behind it
+distinct                      no two stored cells share a queue and a place
+fresh                         no address at or above the fresh counter is used
+free list                     every free address below the fresh counter sits
+                              in a slot of the free list's window, and every
+                              slot of the window holds a free address that
+                              names that slot
+counts                        used addresses plus free list entries plus
+                              fresh addresses equal the depth
+pipeline                      a granted or picked cell is its queue's head,
+                              and the successor read for it (or forwarded)
+                              is the next pointer of that cell
+OM holders                    a used OM address is exactly one of: written
+                              with its tag push pending, queued at its place
+                              in its (port, class) tag FIFO, or popped with
+                              its release pending
+============================  =================================================
+
+The twins of these invariants run in every top-level test: ``a_lists`` and
+``a_free_list`` of ``flo_cm_bank_inv`` and ``flo_im_store_inv`` compare the
+head, tail, pipeline, successor and free-list registers with a queue model of
+the stored and freed addresses, and ``a_bank_state`` of ``flo_om_bank_inv``
+compares the used maps, the free address, the tag counts and each tag FIFO
+head with the model. The class-0 bound of the egress has its twin in
+``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
+in place of ``READY_GAP``.
 
 End-to-end order
 ----------------
@@ -222,3 +292,15 @@ property. The IM bank's admission (``flo_im_adm``) and checks
 (``flo_im_check``), the OM's arrival decoding and read path, and the ECC drop
 path are in no proof. End-to-end order and exactly-once delivery are checked
 in simulation against the reference model.
+
+Progress of the bulk classes at the egress is not proved. A harness that
+counted the serves of other bulk classes and the DWRR refills while a bulk
+class waited held from reset for 18 cycles, but failed induction because no
+invariant tied those counts to the deficits. Class 0 can hold the bulk
+classes back without limit by design, so any such bound also needs a limit
+on class-0 traffic.
+
+The dispatcher's credit and one-CM invariants stay bounded at 10 cycles, and
+the progress bounds of its class-0 grants and of free queues are not stated.
+The resynchronization of the credit counts at the end of a fence is in no
+proof.
