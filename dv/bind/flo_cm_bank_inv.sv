@@ -49,9 +49,7 @@ module flo_cm_bank_inv #(
     free_ok = (flo_cm_bank.free_fifo.count_reg == freed.size()) &&
         ($countones(in_use) + freed.size() + CM_DEPTH - flo_cm_bank.fresh_reg == CM_DEPTH);
     if (freed.size() != 0 && flo_cm_bank.free_head != freed[0]) free_ok = 1'b0;
-    for (int a = 0; a < CM_DEPTH; a++) begin
-      if (in_use[a] && a >= flo_cm_bank.fresh_reg) free_ok = 1'b0;
-    end
+    if ((in_use >> flo_cm_bank.fresh_reg) != '0) free_ok = 1'b0;
   endfunction
 
   always_ff @(posedge clk) begin

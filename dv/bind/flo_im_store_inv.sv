@@ -24,10 +24,17 @@ module flo_im_store_inv #(
 
   // list and free-list registers against the stored cells, the twins of the
   // induction invariants of the proof, checked before this cycle's update
+  // only queues whose registers changed at the last edge, or that finish a
+  // dequeue now, are compared, to keep full-size runs fast
+  int changed[$];
+
   function automatic logic lists_ok();
     automatic logic finishing;
+    automatic int todo[$] = changed;
     lists_ok = 1'b1;
-    for (int q = 0; q < QUEUES; q++) begin
+    if (flo_im_store.done_vld_reg) todo.push_back(flo_im_store.done_queue_reg);
+    foreach (todo[i]) begin
+      automatic int q = todo[i];
       automatic int size = cells[q].size();
       finishing = flo_im_store.done_vld_reg && (flo_im_store.done_queue_reg == q);
       if (flo_im_store.live_reg[q] != (size != 0 || (finishing && flo_im_store.done_last_reg)))
@@ -55,15 +62,14 @@ module flo_im_store_inv #(
         && flo_im_store.free_rdata != freed[0]) begin
       free_ok = 1'b0;
     end
-    for (int a = 0; a < IM_DEPTH; a++) begin
-      if (in_use[a] && a >= flo_im_store.fresh_reg) free_ok = 1'b0;
-    end
+    if ((in_use >> flo_im_store.fresh_reg) != '0) free_ok = 1'b0;
   endfunction
 
   always_ff @(posedge clk) begin
     if (rst) begin
       foreach (cells[q]) cells[q].delete();
       freed.delete();
+      changed.delete();
       in_use <= '0;
       reuse <= 1'b0;
       out_of_order <= 1'b0;
@@ -73,6 +79,9 @@ module flo_im_store_inv #(
       automatic logic [IM_DEPTH-1:0] used = in_use;
       if (!lists_ok()) lists_bad <= 1'b1;
       if (!free_ok()) free_bad <= 1'b1;
+      changed.delete();
+      if (flo_im_store.enq) changed.push_back(flo_im_store.pend_queue);
+      if (flo_im_store.done_vld_reg) changed.push_back(flo_im_store.done_queue_reg);
       if (flo_im_store.free_push) begin
         automatic int q = flo_im_store.rd_queue_reg;
         automatic int addr = flo_im_store.rd_addr_reg;
