@@ -37,6 +37,25 @@ module flo_egress_inv #(
 
     a_class0_wait :
     assert property (@(posedge clk) disable iff (rst) wait0 <= 2 * low_max + OM_LAT + 4);
+
+    // with class 0 idle, a bulk class that waits unpaused with a positive
+    // deficit sees at most CLASSES - 2 cells of other classes go first
+    for (genvar c = 1; c < CLASSES; c++) begin : g_turn
+      int passed;
+      wire signed [DEFICIT_W-1:0] deficit =
+          flo_egress.g_port[p].deficit_reg[(c-1)*DEFICIT_W+:DEFICIT_W];
+      wire own = flo_egress.deq_vld[p] && (flo_egress.deq_class[p*CLASS_W+:CLASS_W] == c);
+      wire turn_wait = flo_egress.head_vld[p*CLASSES+c] && !flo_egress.g_port[p].pause_reg[c]
+          && !flo_egress.flush[p] && !flo_egress.head_vld[p*CLASSES] && !own && (deficit > 0);
+
+      always_ff @(posedge clk) begin
+        if (rst) passed <= 0;
+        else passed <= turn_wait ? passed + (flo_egress.deq_vld[p] && !own) : 0;
+      end
+
+      a_bulk_turn :
+      assert property (@(posedge clk) disable iff (rst) passed <= CLASSES - 2);
+    end
   end
 
 endmodule

@@ -11,7 +11,8 @@ module fv_egress #(
     input logic [MOD_PORTS-1:0] rd_poison,
     input logic [MOD_PORTS*CLASSES-1:0] pause,
     input logic [MOD_PORTS-1:0] m_axis_tready,
-    input logic [CLASSES*12-1:0] quantum_choice
+    input logic [CLASSES*12-1:0] quantum_choice,
+    input logic [MOD_PORTS*2-1:0] watch_choice
 );
 
   `include "flo_defs.vh"
@@ -27,10 +28,15 @@ module fv_egress #(
     write_cycle <= rst || !write_cycle;
   end
 
-  // quanta take any value in reset and hold it afterwards
+  // quanta take any value in reset and hold it afterwards, and so does the
+  // bulk class watched at each port
   logic [CLASSES*QUANTUM_W-1:0] quantum;
+  logic [MOD_PORTS-1:0][CLASS_W-1:0] watch;
   always_ff @(posedge clk) begin
-    if (rst) quantum <= quantum_choice;
+    if (rst) begin
+      quantum <= quantum_choice;
+      for (int p = 0; p < MOD_PORTS; p++) watch[p] <= watch_choice[p*2+:CLASS_W];
+    end
   end
 
   logic [MOD_PORTS-1:0] deq_vld;
@@ -109,6 +115,10 @@ module fv_egress #(
     if (rst) assume (head_vld == '0);
     for (int p = 0; p < MOD_PORTS; p++) begin
       assume (m_axis_tready[p] || low_run[p] < READY_GAP);
+`ifdef BULK_TURN
+      assume (head_vld[p*CLASSES] == 1'b0);
+      if (!rst) assume (watch[p] != 0);
+`endif
       for (int c = 0; c < CLASSES; c++) begin
         if (!rst && kept[p*CLASSES+c]) assume (head_vld[p*CLASSES+c]);
         assume (head_len[(p*CLASSES+c)*7+:7] != 0 && head_len[(p*CLASSES+c)*7+:7] <= MAX_PAYLOAD);
@@ -116,6 +126,7 @@ module fv_egress #(
     end
   end
 
+`ifndef BULK_TURN
   // cycles a class-0 cell has waited unpaused at each port
   logic [MOD_PORTS-1:0][WAIT_W-1:0] wait0;
 
@@ -129,6 +140,26 @@ module fv_egress #(
       if (!rst) a_class0_wait : assert (wait0[p] <= 2 * READY_GAP + OM_LAT + 4);
     end
   end
+`else
+  // cells of other classes dequeued while the watched bulk class waits
+  // unpaused with a positive deficit
+  logic [MOD_PORTS-1:0][WAIT_W-1:0] passed;
+
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_turn
+    wire [CLASS_W-1:0] w = watch[p];
+    wire signed [DEFICIT_W-1:0] deficit =
+        u_egress.g_port[p].deficit_reg[(w-1)*DEFICIT_W+:DEFICIT_W];
+    wire waiting = head_vld[p*CLASSES+w] && !u_egress.g_port[p].pause_reg[w] && !taken[p][w];
+    wire other = |taken[p] && !taken[p][w];
+    always_ff @(posedge clk) begin
+      if (rst) passed[p] <= '0;
+      else passed[p] <= (waiting && deficit > 0) ? passed[p] + other : '0;
+    end
+    always_comb begin
+      if (!rst) a_bulk_turn : assert (passed[p] <= CLASSES - 2);
+    end
+  end
+`endif
 
   // induction invariants: cells dequeued and not yet sent, in the output
   // module, the two-cell buffer and the output register
