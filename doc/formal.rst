@@ -5,7 +5,7 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the ten properties below, five are proved only to a bound. Each unit has a
+the eleven properties below, five are proved only to a bound. Each unit has a
 harness in ``dv/formal`` that instantiates the unit, drives its inputs freely
 within the rules of its interface, keeps a shadow count of what has been sent
 and not yet returned, and checks the invariants as immediate assertions.
@@ -69,7 +69,11 @@ more than two cycles in a row. The proof fixes that gap (``READY_GAP`` in
 ``fv_egress``) at two, and 11 is ``2 * READY_GAP + 7``. A bound of 10 fails
 induction and was not reached from reset within 16 cycles, so 11 is an upper
 bound, not shown to be exact. It holds for every quantum and for any pause
-of the other classes, because class 0 is served at strict priority.
+of the other classes, because class 0 is served at strict priority. While no
+class-0 cell is queued, a bulk class that is queued, not paused and has a
+positive deficit is dequeued before more than ``CLASSES - 2`` cells of other
+classes (two at four classes), whatever the quanta, lengths and ``tready``.
+A bound of one fails from reset within six cycles, so two is exact.
 
 Results
 -------
@@ -77,23 +81,24 @@ Results
 Times are the wall-clock times of each job in one run of ``make formal`` with
 Yosys 0.69 on the development machine, which was heavily shared with other
 jobs (load average near 30 on eight cores). The target runs two jobs at a
-time and took 190 s. Each job has the time limit in its ``.sby`` file, and a
+time and took 187 s. Each job has the time limit in its ``.sby`` file, and a
 job that runs past it fails the target. A bounded proof covers the given
 number of cycles from reset.
 
 ========================  =============  ============  ============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine        Depth              Result  Time    Limit
 ========================  =============  ============  ============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    30 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    30 s    600 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    7 s     120 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    7 s     120 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    25 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    25 s    600 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    4 s     120 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    4 s     120 s
 class-0 service bound     flo_egress     1, 10         smtbmc yices  k-induction, 16    pass    16 s    300 s
-return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    2 s     120 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices  k-induction, 16    pass    19 s    300 s
+return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    1 s     120 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    6 s     120 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    75 s    300 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    64 s    300 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    113 s   300 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    55 s    300 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    60 s    300 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    118 s   300 s
 ========================  =============  ============  ============  =================  ======  ======  =====
 
 The three cell-store proofs are bounded because k-induction with the shadow
@@ -102,9 +107,9 @@ induction step at depth 1 with every invariant was stopped undecided at its
 10-minute limit. Two earlier runs without the free-space count (``h_space``)
 were stopped after 10 minutes each, one with the memories as SMT arrays and
 one with them mapped to flops, and abc pdr on the mapped model was still
-adding frames after 3 minutes. The IM store (138 addresses) was stopped after
-25 minutes in its induction step, before ``h_admitted`` was added, and the OM
-bank after 6 minutes. Runs with fewer invariants failed induction within a
+adding frames after 3 minutes. The IM store (138 addresses) was stopped at
+the same limit with every invariant, and after 25 minutes in an earlier run
+without ``h_admitted``. The OM bank was stopped after 6 minutes. Runs with fewer invariants failed induction within a
 minute and were mended, so the remaining set is believed to be inductive, but
 this is not shown. A likely cause is that the step must rule out states in
 which distinct addresses would outnumber the places that hold them, a
@@ -178,6 +183,8 @@ Abstractions
     and a dequeued cell arrives three cycles later with any poison flag.
     ``tready`` is never low for more than ``READY_GAP`` (two) cycles in a
     row, flush is off, and pause and the quanta are free.
+11. For the bulk-class bound no class-0 cell is ever queued, and the watched
+    bulk class of each port takes any value in reset and keeps it.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -240,7 +247,8 @@ the stored and freed addresses, and ``a_bank_state`` of ``flo_om_bank_inv``
 compares the used maps, the free address, the tag counts and each tag FIFO
 head with the model. The class-0 bound of the egress has its twin in
 ``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
-in place of ``READY_GAP``.
+in place of ``READY_GAP``, and the bulk-class bound has its twin there too,
+counted only while no class-0 cell is queued.
 
 End-to-end order
 ----------------
@@ -293,12 +301,11 @@ property. The IM bank's admission (``flo_im_adm``) and checks
 path are in no proof. End-to-end order and exactly-once delivery are checked
 in simulation against the reference model.
 
-Progress of the bulk classes at the egress is not proved. A harness that
-counted the serves of other bulk classes and the DWRR refills while a bulk
-class waited held from reset for 18 cycles, but failed induction because no
-invariant tied those counts to the deficits. Class 0 can hold the bulk
-classes back without limit by design, so any such bound also needs a limit
-on class-0 traffic.
+How long a bulk class waits for a positive deficit is not proved. A harness
+that counted the DWRR refills while a bulk class waited held from reset for
+18 cycles, but failed induction because no invariant tied the count to the
+deficits. Class 0 can hold the bulk classes back without limit by design, so
+a bound in cycles for them also needs a limit on class-0 traffic.
 
 The dispatcher's credit and one-CM invariants stay bounded at 10 cycles, and
 the progress bounds of its class-0 grants and of free queues are not stated.

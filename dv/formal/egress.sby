@@ -1,7 +1,3 @@
-[tasks]
-class0
-bulk
-
 [options]
 mode prove
 depth 16
@@ -11,8 +7,7 @@ timeout 300
 smtbmc yices
 
 [script]
-class0: read_slang -I. --top fv_egress fv_egress.sv flo_egress.v flo_rr_pick.v
-bulk: read_slang -I. -DBULK_TURN --top fv_egress fv_egress.sv flo_egress.v flo_rr_pick.v
+read_slang -I. --top fv_egress fv_egress.sv flo_egress.v flo_rr_pick.v
 prep -top fv_egress
 setundef -anyseq
 

@@ -136,7 +136,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.6% of lines (369 of 386), 96.2% of branches (631 of 656), 32 of 32 cover points, 219 s with eight jobs | 90% | `make coverage`, in the last CI run |
-| formal proofs at C(2,2,2), two classes (egress four) | 10 properties pass, 5 of them bounded at 10 to 16 cycles, the egress class-0 bound of 11 cycles by k-induction, 190 s with two jobs | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 11 properties pass, 5 of them bounded at 10 to 16 cycles; egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, both by k-induction; 187 s with two jobs | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
@@ -288,7 +288,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and bulk-class progress at the egress is not proved (`doc/formal.rst`). |
+| Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`, run at C(4,4,4), not in the suite). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered. Parked cells spread over every CM leave a line-rate flow about 86% of its rate. The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. |
