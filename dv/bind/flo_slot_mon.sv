@@ -73,7 +73,7 @@ module flo_slot_mon #(
     foreach (cm_slots[k]) cm_slots[k] = 0;
   end
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst) begin
       now <= 0;
       fence_req_q <= '0;
@@ -155,7 +155,7 @@ module flo_slot_mon #(
       int stamp[CENTERS][MODULES][OM_LOCS][$];
       int starved[CENTERS][MODULES][OM_LOCS];
 
-      always_ff @(posedge clk) begin
+      always @(posedge clk) begin
         if (flo_top.g_im[b].u_im_disp.load_a && active) begin
           automatic logic [CENTERS-1:0] credit = '0;
           automatic logic [CENTERS-1:0] held = '0;
@@ -271,7 +271,7 @@ module flo_slot_mon #(
 
       // placements of free queues: beside a queue of the same bank, onto a
       // link that another bank's queues are pinned to, or onto a clear link
-      always_ff @(posedge clk) begin
+      always @(posedge clk) begin
         if (flo_top.g_im[b].u_im_disp.load_d && active) begin
           for (int a = 0; a < MOD_PORTS; a++) begin
             automatic int q = flo_top.g_im[b].u_im_disp.take_queue[a*QUEUE_W+:QUEUE_W];
@@ -309,7 +309,7 @@ module flo_slot_mon #(
       end
 
       // slot causes at stage d, against the offers of the same matching
-      always_ff @(posedge clk) begin
+      always @(posedge clk) begin
         if (flo_top.g_im[b].u_im_disp.load_d && active) begin
           for (int j = 0; j < CENTERS; j++) begin
             automatic bit busy = 1'b0;
@@ -348,11 +348,24 @@ module flo_slot_mon #(
         end
       end
 
-      // IM-CM-IM loop
-      always_ff @(posedge clk) begin
+      // IM-CM-IM loop, charges first so that a return never counts toward a grant of its own cycle
+      always @(posedge clk) begin
         if (!rst && enabled) begin
           for (int j = 0; j < CENTERS; j++) begin
             for (int o = 0; o < MODULES; o++) begin
+              if (flo_top.g_im[b].u_im_disp.charge_vld[j]
+                  && !flo_top.g_im[b].u_im_disp.charge_mc[j]
+                  && flo_top.g_im[b].u_im_disp.charge_om[j*MODULES+o]) begin
+                automatic
+                int
+                l = flo_top.g_im[b].u_im_disp.charge_port[j*IN_W+:IN_W] * CLASSES
+                    + flo_top.g_im[b].u_im_disp.charge_class[j*CLASS_W+:CLASS_W];
+                stamp[j][o][l].push_back(now);
+                if (starved[j][o][l] >= 0) begin
+                  if (active) im_back(now - starved[j][o][l]);
+                  starved[j][o][l] = -1;
+                end
+              end
               if (flo_top.g_im[b].u_im_disp.ret_vld[j*MODULES+o]) begin
                 automatic
                 logic [RET_CI_W-1:0]
@@ -369,19 +382,6 @@ module flo_slot_mon #(
                     if (active) im_out(now - sent);
                   end
                   if (!room) starved[j][o][l] = now;
-                end
-              end
-              if (flo_top.g_im[b].u_im_disp.charge_vld[j]
-                  && !flo_top.g_im[b].u_im_disp.charge_mc[j]
-                  && flo_top.g_im[b].u_im_disp.charge_om[j*MODULES+o]) begin
-                automatic
-                int
-                l = flo_top.g_im[b].u_im_disp.charge_port[j*IN_W+:IN_W] * CLASSES
-                    + flo_top.g_im[b].u_im_disp.charge_class[j*CLASS_W+:CLASS_W];
-                stamp[j][o][l].push_back(now);
-                if (starved[j][o][l] >= 0) begin
-                  if (active) im_back(now - starved[j][o][l]);
-                  starved[j][o][l] = -1;
                 end
               end
             end
@@ -405,7 +405,7 @@ module flo_slot_mon #(
         int stamp  [OM_LOCS] [$];
         int starved[OM_LOCS];
 
-        always_ff @(posedge clk) begin
+        always @(posedge clk) begin
           if (!rst && enabled) begin
             if (flo_top.g_cm[j].u_cm.g_out[o].u_sched.read_cycle && active) begin
               automatic cause_t cause = NONE;
@@ -415,19 +415,19 @@ module flo_slot_mon #(
               cm_slots[cause]++;
             end
             for (int l = 0; l < OM_LOCS; l++) begin
-              if (flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_release[l]) begin
-                if (stamp[l].size() > 0) begin
-                  automatic int sent = stamp[l].pop_front();
-                  if (active) cm_out(now - sent);
-                end
-                if (!flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_room_reg[l]) starved[l] = now;
-              end
               if (flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_charge[l]) begin
                 stamp[l].push_back(now);
                 if (starved[l] >= 0) begin
                   if (active) cm_back(now - starved[l]);
                   starved[l] = -1;
                 end
+              end
+              if (flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_release[l]) begin
+                if (stamp[l].size() > 0) begin
+                  automatic int sent = stamp[l].pop_front();
+                  if (active) cm_out(now - sent);
+                end
+                if (!flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_room_reg[l]) starved[l] = now;
               end
             end
           end else begin
@@ -460,7 +460,7 @@ module flo_slot_mon #(
   endfunction
 
   logic active_q;
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     active_q <= active;
     if (active_q && !active && !printed) begin
       printed <= 1'b1;
