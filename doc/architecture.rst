@@ -236,13 +236,10 @@ class 0 only, and the second gives the banks and allocators left over to the
 other classes, highest first, so a bulk cell never takes a bank that a class-0
 cell could have used in the same slot. The first allocator of the wavefront
 rotates every slot. Within a class an allocator prefers queues already pinned
-to its CM. A free queue is offered only to the CMs with credit to which no
-queue of another bank of its IM is pinned, as long as there is one, and
-otherwise to every CM with credit, so that each bank keeps to links of its
-own when the traffic allows. Among those it goes to the least-loaded CM first,
-where the load of CM j is this IM's count of cells in CM j or on their way to
-it. Remaining ties are broken by round-robin pointers that start apart in
-every allocator and every IM.
+to its CM. A free queue goes to the least-loaded CM first, where the load of
+CM j is this IM's count of cells in CM j or on their way to it. Remaining ties
+are broken by round-robin pointers that start apart in every allocator and
+every IM.
 
 Order holds because a queue has cells in at most one CM, the second invariant.
 All cells of a queue in the center stage sit in one CM location, which is a

@@ -8,7 +8,6 @@ module flo_im_cand #(
     input  wire                                                   rst,
     input  wire                                                   load,
     input  wire [                                    CENTERS-1:0] cm_enable,
-    input  wire [                                    CENTERS-1:0] other_pinned,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_nonempty,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_two,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
@@ -169,11 +168,7 @@ module flo_im_cand #(
 
       // a queue released by the hold rule skips its old center module once
       assign free_other = free_req & ~free_pin;
-      wire [CENTERS-1:0] free_room = (free_avoid && |free_other) ? free_other : free_req;
-
-      // stay off links that queues of other banks are pinned to while another has room
-      wire [CENTERS-1:0] free_clear = free_room & ~other_pinned;
-      wire [CENTERS-1:0] free_links = |free_clear ? free_clear : free_room;
+      wire [CENTERS-1:0] free_links = (free_avoid && |free_other) ? free_other : free_req;
 
       // least loaded link for the starvation bound, by the previous slot's order
       wire [CENTERS-1:0] by_rank = to_rank(free_links, rank);

@@ -204,31 +204,6 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
-  // links that each bank's queues are pinned to
-  reg [MOD_PORTS*CENTERS-1:0] bank_links;
-  reg [MOD_PORTS*CENTERS-1:0] other_links;
-  integer pa;
-  integer pq;
-  integer pb;
-  always @* begin
-    bank_links = {MOD_PORTS * CENTERS{1'b0}};
-    for (pa = 0; pa < MOD_PORTS; pa = pa + 1) begin
-      for (pq = 0; pq < QUEUES; pq = pq + 1) begin
-        if (!q_free[pa*QUEUES+pq])
-          bank_links[pa*CENTERS+:CENTERS] = bank_links[pa*CENTERS+:CENTERS]
-              | q_pin[(pa*QUEUES+pq)*CENTERS+:CENTERS];
-      end
-    end
-    other_links = {MOD_PORTS * CENTERS{1'b0}};
-    for (pa = 0; pa < MOD_PORTS; pa = pa + 1) begin
-      for (pb = 0; pb < MOD_PORTS; pb = pb + 1) begin
-        if (pb != pa)
-          other_links[pa*CENTERS+:CENTERS] = other_links[pa*CENTERS+:CENTERS]
-              | bank_links[pb*CENTERS+:CENTERS];
-      end
-    end
-  end
-
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
   reg [MOD_PORTS*CLASSES*SLICE_W-1:0] free_ptr_reg;
@@ -267,7 +242,6 @@ module flo_im_disp #(
           .rst           (rst),
           .load          (load_a),
           .cm_enable     (cm_enable),
-          .other_pinned  (other_links[a*CENTERS+:CENTERS]),
           .q_nonempty    (q_nonempty[a*QUEUES+:QUEUES]),
           .q_two         (q_two[a*QUEUES+:QUEUES]),
           .q_free        (q_free[a*QUEUES+:QUEUES]),
