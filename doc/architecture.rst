@@ -336,6 +336,34 @@ link rate                              192 Mc/s    one cell per two cycles at 38
 logic per cycle                        2.604 ns    about two 32-bit adds at the slow corner
 =====================================  ==========  ==================================================
 
+The credit loops were measured cycle by cycle by the slot monitor
+(``dv/bind/flo_slot_mon.sv``, described in ``dv/tests/README.rst``) in
+``make test`` runs of the lines named below. The IM-CM-IM loop runs from the
+stage-D charge of a cell to its return at the dispatcher and from a return
+that gives credit to an exhausted location to that location's next charge.
+The CM-OM-CM loop runs from the CM scheduler's pick to the OM return at the
+scheduler and on to the next pick. The figures are the smallest seen, which
+is the pipeline without queueing. The C(2,2,2) and C(8,8,8) runs were made
+with a placement rule that was later taken back, which does not touch these
+pipelines. At C(8,8,8) no OM location ran out of credit in a way that showed
+the return-to-pick step.
+
+============  ===============================  =========================  =========================
+Size          Test line                        IM-CM-IM                   CM-OM-CM
+============  ===============================  =========================  =========================
+``C(2,2,2)``  ``uniform.c222``                 10 + 4 = 14 cycles         10 + 2 = 12 cycles
+``C(4,4,4)``  ``uniform``, ``uniform.lag0``    10 + 4 = 14 cycles         10 + 2 = 12 cycles
+``C(8,8,8)``  ``fence_line_rate``              10 + 4 = 14 cycles         10 + not reached
+============  ===============================  =========================  =========================
+
+A line-rate location needs 7 credits for the IM-CM-IM loop of 7 slots and
+6 for the CM-OM-CM loop of 6 slots. It holds 10 in a CM (the reserved cell
+and 9 pool cells under the summed ``CM_LOC_CAP``) and 7 in an OM (the
+reserved cell and the class share of 6), so neither loop limits a single
+flow, with 3 and 1 cells to spare. At imbalance factor 1 every cell of
+``unbalanced.w100.c444`` took exactly 10 cycles from charge to return in both
+loops, so no cell waited in a CM or OM location there.
+
 Stage latencies
 ---------------
 

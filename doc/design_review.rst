@@ -371,3 +371,24 @@ now in the design or the reason for none, and the test or run that covers it.
      - no test. A top-level test at C(4,4,4) is to be written: the case
        above with a line-rate unicast flow to a port of the paused member's
        OM, against the same seed without pause
+   * - S16
+     - At imbalance factor 1 every input of IM b sends one flow, in all four
+       classes, to its own output of OM b, so the n banks need n distinct
+       links. A class queue that drains becomes free and is placed least
+       loaded first, and the loads of the links differ by a cell or two, so
+       the queue lands on a link that another bank's queues are pinned to.
+       In ``unbalanced.w100.c444`` (seed 14) 1,206 of 2,574 placements went
+       onto such a link, and 3.8% of the IM link slots idled while the bank
+       that wanted them was granted another link. Throughput was 0.960 and
+       no flow reached 0.99 of line rate.
+     - serious
+     - None yet. Offering a free queue only to the links with credit that no
+       non-free queue of another bank of its IM is pinned to, when there is
+       one, lifted the case to 0.9997 but lowered ``uniform.c222`` from
+       0.991 to 0.980, because a free queue with one link to ask for leaves
+       more slots unmatched. The rule for the rewritten dispatcher must keep
+       the banks apart without taking links away from the free request.
+     - top-level tests ``unbalanced.w100.c444`` and ``uniform.c222`` with
+       the slot monitor (``dv/tests/README.rst``, Slot causes), and the
+       dispatcher unit tests ``placement_by_load``, ``location_sum`` and
+       ``free_beside_pinned``

@@ -59,11 +59,18 @@ module flo_slot_mon #(
   logic [CENTERS-1:0] fence_req_q;
   logic active;
 
+  // The scans cost about five times the simulation time of a full-size run,
+  // which would push the long full-size lines past their time limit, so
+  // sizes past 16 ports need +slot_mon.
   initial begin
+    real w;
     test_name = "";
+    w = 0.0;
     void'($value$plusargs("test=%s", test_name));
-    enabled = $test$plusargs("slot_mon") || test_name == "fence_line_rate" ||
-        test_name == "unbalanced" || test_name == "uniform";
+    void'($value$plusargs("w=%f", w));
+    enabled = $test$plusargs("slot_mon") ||
+        (PORTS <= 16 && (test_name == "fence_line_rate" ||
+                         (test_name == "unbalanced" && w == 1.0) || test_name == "uniform"));
     fence_window = test_name == "fence_line_rate";
     trace = 0;
     void'($value$plusargs("slot_mon_trace=%d", trace));
