@@ -4,3 +4,4 @@ rtl/cm/flo_cm_bank.v
 rtl/cm/flo_cm_sched.v
 rtl/cm/flo_cm_out.v
 rtl/cm/flo_cm.v
+rtl/cm/flo_cm_drop.v

@@ -14,6 +14,8 @@ module flo_cm (
     m_ret_payload,
     s_ret_vld,
     s_ret_payload,
+    s_drop,
+    resync,
     om_loc_cap,
     om_class_cap,
     ecc_sbe_vld,
@@ -23,7 +25,11 @@ module flo_cm (
     ctl_sbe_vld,
     ctl_sbe_port,
     ctl_sbe_class,
-    fatal_ctl,
+    drop_link,
+    drop_vld,
+    drop_port,
+    drop_class,
+    idle,
     fatal_range
 );
 
@@ -55,6 +61,8 @@ module flo_cm (
   output wire [MODULES*RET_CI_W-1:0] m_ret_payload;
   input wire [MODULES*MOD_PORTS-1:0] s_ret_vld;
   input wire [MODULES*MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
+  input wire [MODULES-1:0] s_drop;
+  input wire resync;
   input wire [CAP_W-1:0] om_loc_cap;
   input wire [CLASSES*CAP_W-1:0] om_class_cap;
   output wire [MODULES-1:0] ecc_sbe_vld;
@@ -64,11 +72,15 @@ module flo_cm (
   output wire [MODULES-1:0] ctl_sbe_vld;
   output wire [MODULES*PORT_W-1:0] ctl_sbe_port;
   output wire [MODULES*CLASS_W-1:0] ctl_sbe_class;
-  output wire fatal_ctl;
+  output wire [MODULES-1:0] drop_link;
+  output wire [MODULES-1:0] drop_vld;
+  output wire [MODULES*PORT_W-1:0] drop_port;
+  output wire [MODULES*CLASS_W-1:0] drop_class;
+  output wire idle;
   output wire fatal_range;
 
   reg                                phase_reg;
-  reg                                fatal_ctl_reg;
+  reg                                idle_reg;
   reg                                fatal_range_reg;
 
   wire                               read_cycle = phase_reg == PHASE_READ;
@@ -76,10 +88,10 @@ module flo_cm (
   // arrivals, per input link b
   wire [        MODULES*MODULES-1:0] wr_banks;
   wire [          MODULES*LOC_W-1:0] wr_loc;
+  wire [                MODULES-1:0] in_drop;
   wire [           MODULES*IN_W-1:0] wr_src_in;
   wire [          MODULES*PORTS-1:0] wr_map;
   wire [         MODULES*BANK_W-1:0] wr_data;
-  wire [                MODULES-1:0] in_fatal;
 
   // banks, index o*MODULES+b so that one output sees a contiguous slice
   wire [             BANKS*LOCS-1:0] nonempty;
@@ -96,16 +108,19 @@ module flo_cm (
   wire [         MODULES*SLOT_W-1:0] pick_slot;
   wire [        MODULES*CLASS_W-1:0] pick_class;
   wire [                MODULES-1:0] sched_range;
+  wire [      MODULES*MOD_PORTS-1:0] pick_members;
+  wire [      MODULES*MOD_PORTS-1:0] ret_vld;
+  wire [MODULES*MOD_PORTS*RET_OC_W-1:0] ret_payload;
 
   always @(posedge clk) begin
     if (rst) begin
       phase_reg       <= PHASE_WRITE;
-      fatal_ctl_reg   <= 1'b0;
       fatal_range_reg <= 1'b0;
+      idle_reg        <= 1'b0;
     end else begin
       phase_reg       <= ~phase_reg;
-      fatal_ctl_reg   <= |in_fatal;
       fatal_range_reg <= (|overflow) || (|sched_range);
+      idle_reg        <= !(|nonempty) && !(|s_link_vld) && !(|m_link_vld) && !(|pick_vld);
     end
   end
 
@@ -134,7 +149,7 @@ module flo_cm (
           .sbe_vld    (ctl_sbe_vld[src]),
           .sbe_port   (ctl_sbe_port[src*PORT_W+:PORT_W]),
           .sbe_class  (ctl_sbe_class[src*CLASS_W+:CLASS_W]),
-          .fatal_ctl  (in_fatal[src])
+          .drop       (in_drop[src])
       );
     end
 
@@ -178,8 +193,9 @@ module flo_cm (
           .read_cycle   (read_cycle),
           .nonempty     (nonempty[dst*MODULES*LOCS+:MODULES*LOCS]),
           .mc_head_map  (mc_head_map[dst*MODULES*CLASSES*MOD_PORTS+:MODULES*CLASSES*MOD_PORTS]),
-          .s_ret_vld    (s_ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
-          .s_ret_payload(s_ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
+          .s_ret_vld    (ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
+          .s_ret_payload(ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
+          .resync       (resync),
           .loc_cap      (om_loc_cap),
           .class_cap    (om_class_cap),
           .pick_vld     (pick_vld[dst]),
@@ -187,7 +203,32 @@ module flo_cm (
           .pick_loc     (pick_loc[dst*LOC_W+:LOC_W]),
           .pick_slot    (pick_slot[dst*SLOT_W+:SLOT_W]),
           .pick_class   (pick_class[dst*CLASS_W+:CLASS_W]),
+          .pick_members (pick_members[dst*MOD_PORTS+:MOD_PORTS]),
           .fatal_range  (sched_range[dst])
+      );
+
+      flo_cm_drop #(
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
+      ) u_drop (
+          .clk          (clk),
+          .rst          (rst),
+          .pick_vld     (pick_vld[dst]),
+          .pick_bank    (pick_bank[dst*MOD_W+:MOD_W]),
+          .pick_slot    (pick_slot[dst*SLOT_W+:SLOT_W]),
+          .pick_class   (pick_class[dst*CLASS_W+:CLASS_W]),
+          .pick_members (pick_members[dst*MOD_PORTS+:MOD_PORTS]),
+          .bank_src_in  (rd_src_in[dst*MODULES*IN_W+:MODULES*IN_W]),
+          .s_ret_vld    (s_ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
+          .s_ret_payload(s_ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
+          .notice       (s_drop[dst]),
+          .m_ret_vld    (ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
+          .m_ret_payload(ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
+          .drop_vld     (drop_vld[dst]),
+          .drop_port    (drop_port[dst*PORT_W+:PORT_W]),
+          .drop_class   (drop_class[dst*CLASS_W+:CLASS_W])
       );
 
       flo_cm_out #(
@@ -221,7 +262,8 @@ module flo_cm (
     end
   endgenerate
 
-  assign fatal_ctl   = fatal_ctl_reg;
+  assign drop_link   = in_drop;
+  assign idle        = idle_reg;
   assign fatal_range = fatal_range_reg;
 
 endmodule

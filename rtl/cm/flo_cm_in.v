@@ -13,7 +13,7 @@ module flo_cm_in (
     sbe_vld,
     sbe_port,
     sbe_class,
-    fatal_ctl
+    drop
 );
 
   parameter MOD_PORTS = 8;
@@ -43,7 +43,7 @@ module flo_cm_in (
   output wire sbe_vld;
   output wire [PORT_W-1:0] sbe_port;
   output wire [CLASS_W-1:0] sbe_class;
-  output wire fatal_ctl;
+  output wire drop;
 
   reg  [LINK_BITS-1:0] beat0_reg;
   reg  [CODE_BITS-1:0] side_reg;
@@ -54,7 +54,7 @@ module flo_cm_in (
   reg  [    PORTS-1:0] map_reg;
   reg                  sbe_reg;
   reg  [  CLASS_W-1:0] class_reg;
-  reg                  fatal_reg;
+  reg                  drop_reg;
 
   wire [WORD_BITS-1:0] ctl_word;
   wire [WORD_BITS-1:0] map_word;
@@ -123,11 +123,11 @@ module flo_cm_in (
     if (rst) begin
       open_reg  <= 1'b0;
       sbe_reg   <= 1'b0;
-      fatal_reg <= 1'b0;
+      drop_reg <= 1'b0;
     end else begin
       open_reg  <= first_beat;
       sbe_reg   <= first_beat && !ctl_bad && map_single;
-      fatal_reg <= first_beat && ctl_bad;
+      drop_reg <= first_beat && ctl_bad;
     end
   end
 
@@ -159,7 +159,7 @@ module flo_cm_in (
   assign sbe_vld   = sbe_reg;
   assign sbe_port  = port_wide[PORT_W-1:0];
   assign sbe_class = class_reg;
-  assign fatal_ctl = fatal_reg;
+  assign drop      = drop_reg;
 
   // single errors in word 0 are counted on read
   wire unused_bits = &{ctl_single, loc_wide[31:LOC_W], port_wide[31:PORT_W]};

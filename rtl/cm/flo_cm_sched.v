@@ -8,11 +8,13 @@ module flo_cm_sched (
     s_ret_payload,
     loc_cap,
     class_cap,
+    resync,
     pick_vld,
     pick_bank,
     pick_loc,
     pick_slot,
     pick_class,
+    pick_members,
     fatal_range
 );
 
@@ -57,11 +59,13 @@ module flo_cm_sched (
   input wire [MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
   input wire [CAP_W-1:0] loc_cap;
   input wire [CLASSES*CAP_W-1:0] class_cap;
+  input wire resync;
   output wire pick_vld;
   output wire [MOD_W-1:0] pick_bank;
   output wire [LOC_W-1:0] pick_loc;
   output wire [SLOT_W-1:0] pick_slot;
   output wire [CLASS_W-1:0] pick_class;
+  output wire [MOD_PORTS-1:0] pick_members;
   output wire fatal_range;
 
   // credit state of the OM banks (this CM, port k), location k*CLASSES+p
@@ -236,15 +240,16 @@ module flo_cm_sched (
   wire do_pick = read_cycle && (|class_any);
   wire pick_mc = slot_hot[MOD_PORTS];
 
-  reg [MOD_PORTS-1:0] pick_members;
+  reg [MOD_PORTS-1:0] head_members;
+  reg [MOD_PORTS-1:0] pick_members_reg;
   integer map_bank;
   integer map_class;
   always @* begin
-    pick_members = {MOD_PORTS{1'b0}};
+    head_members = {MOD_PORTS{1'b0}};
     for (map_bank = 0; map_bank < MODULES; map_bank = map_bank + 1) begin
       for (map_class = 0; map_class < CLASSES; map_class = map_class + 1) begin
         if (bank_hot[map_bank] && class_hot[map_class]) begin
-          pick_members = mc_head_map[(map_bank*CLASSES+map_class)*MOD_PORTS+:MOD_PORTS];
+          head_members = mc_head_map[(map_bank*CLASSES+map_class)*MOD_PORTS+:MOD_PORTS];
         end
       end
     end
@@ -281,7 +286,7 @@ module flo_cm_sched (
       for (ret_class = 0; ret_class < CLASSES; ret_class = ret_class + 1) begin
         uc_charge[port*CLASSES+ret_class] = do_pick && !pick_mc && slot_hot[port] &&
             class_hot[ret_class];
-        mc_charge[port*CLASSES+ret_class] = do_pick && pick_mc && pick_members[port] &&
+        mc_charge[port*CLASSES+ret_class] = do_pick && pick_mc && head_members[port] &&
             class_hot[ret_class];
         uc_release[port*CLASSES+ret_class] = s_ret_vld[port] &&
             !s_ret_payload[port*RET_OC_W+RET_OC_MC_BIT] &&
@@ -402,8 +407,10 @@ module flo_cm_sched (
     end
   end
 
+  // a resynchronization clears the counts once this module and its output
+  // modules' banks of it are empty
   always @(posedge clk) begin
-    if (rst) begin
+    if (rst || resync) begin
       uc_count_reg   <= {(OM_LOCS * LOC_COUNT_W) {1'b0}};
       mc_count_reg   <= {(OM_LOCS * LOC_COUNT_W) {1'b0}};
       class_used_reg <= {(OM_LOCS * CLASS_COUNT_W) {1'b0}};
@@ -436,11 +443,16 @@ module flo_cm_sched (
     end
   end
 
+  always @(posedge clk) begin
+    pick_members_reg <= (do_pick && pick_mc) ? head_members : {MOD_PORTS{1'b0}};
+  end
+
   assign pick_vld    = pick_vld_reg;
   assign pick_bank   = pick_bank_reg;
   assign pick_loc    = pick_loc_reg;
   assign pick_slot = pick_slot_reg;
   assign pick_class = pick_class_reg;
+  assign pick_members = pick_members_reg;
   assign fatal_range = range_reg;
 
   wire unused_bits = &{loc_wide[31:LOC_W], loc_base, turn_gnt};

@@ -10,3 +10,5 @@ rtl/common/fakeram7_64x256.v
 rtl/common/fakeram7_256x256.v
 rtl/common/fakeram7_2048x39.v
 rtl/common/fakeregfile_64x64.v
+rtl/common/flo_lane_enc.v
+rtl/common/flo_lane_dec.v

@@ -71,8 +71,19 @@ module flo_credit #(
       reg [TOTAL*PAYLOAD_W-1:0] payload_reg;
       wire [TOTAL-1:0] hit;
 
+      // a lane not addressed to this destination carries zero, so a coded lane
+      // stands alone without its valid bit
       for (entry = 0; entry < TOTAL; entry = entry + 1) begin : g_entry
         assign hit[entry] = last_vld[entry] && (last_dst[entry*DST_W+:DST_W] == dest);
+
+        always @(posedge clk) begin
+          if (rst) begin
+            payload_reg[entry*PAYLOAD_W+:PAYLOAD_W] <= {PAYLOAD_W{1'b0}};
+          end else begin
+            payload_reg[entry*PAYLOAD_W+:PAYLOAD_W] <= hit[entry] ?
+                last_payload[entry*PAYLOAD_W+:PAYLOAD_W] : {PAYLOAD_W{1'b0}};
+          end
+        end
       end
 
       always @(posedge clk) begin
@@ -81,7 +92,6 @@ module flo_credit #(
         end else begin
           vld_reg <= hit;
         end
-        payload_reg <= last_payload;
       end
 
       assign m_ret_vld[dest*TOTAL+:TOTAL] = vld_reg;

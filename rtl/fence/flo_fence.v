@@ -10,7 +10,13 @@ module flo_fence #(
     input  wire [MODULES*CENTERS-1:0] cm_idle,
     input  wire                       auto_fence,
     input  wire [        CENTERS-1:0] cm_fatal,
+    input  wire [        CENTERS-1:0] cm_lost,
+    input  wire [        CENTERS-1:0] cm_empty,
+    input  wire [        CENTERS-1:0] om_empty,
     output wire [        CENTERS-1:0] cm_enable,
+    output wire [        CENTERS-1:0] resync_im,
+    output wire [        CENTERS-1:0] resync_cm,
+    output wire [        CENTERS-1:0] repair,
     output wire [        CENTERS-1:0] fence_status,
     output wire [        CENTERS-1:0] draining,
     output wire [        CENTERS-1:0] fence_auto
@@ -22,9 +28,16 @@ module flo_fence #(
   localparam GUARD = 16;
   localparam GUARD_W = $clog2(GUARD + 1);
 
-  localparam [1:0] STATE_SERVICE = 2'd0;
-  localparam [1:0] STATE_DRAIN = 2'd1;
-  localparam [1:0] STATE_FENCED = 2'd2;
+  // cycles of empty banks and links before the counts are cleared, to cover
+  // the returns and drop notices still on the return networks
+  localparam SETTLE = 12;
+  localparam SETTLE_W = $clog2(SETTLE + 1);
+
+  localparam [2:0] STATE_SERVICE = 3'd0;
+  localparam [2:0] STATE_DRAIN = 3'd1;
+  localparam [2:0] STATE_FENCED = 3'd2;
+  localparam [2:0] STATE_CLEAR_IM = 3'd3;
+  localparam [2:0] STATE_CLEAR_CM = 3'd4;
 
   reg  [CENTERS-1:0] fatal_reg;
   wire [CENTERS-1:0] in_service;
@@ -51,22 +64,36 @@ module flo_fence #(
   genvar center;
   generate
     for (center = 0; center < CENTERS; center = center + 1) begin : g_center
-      reg  [        1:0] state_reg;
-      reg  [        1:0] state_next;
-      reg  [GUARD_W-1:0] guard_reg;
-      reg  [GUARD_W-1:0] guard_next;
-      wire               all_idle;
-      wire [MODULES-1:0] idle_slice;
+      reg  [         2:0] state_reg;
+      reg  [         2:0] state_next;
+      reg  [ GUARD_W-1:0] guard_reg;
+      reg  [ GUARD_W-1:0] guard_next;
+      reg  [SETTLE_W-1:0] settle_reg;
+      reg  [SETTLE_W-1:0] settle_next;
+      reg                 repair_reg;
+      reg                 clear_im;
+      reg                 clear_cm;
+      wire                all_idle;
+      wire [ MODULES-1:0] idle_slice;
+      wire                guard_done;
+      wire                settled;
 
       genvar module_index;
       for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_idle
         assign idle_slice[module_index] = cm_idle[module_index*CENTERS+center];
       end
       assign all_idle = &idle_slice;
+      assign guard_done = guard_reg == GUARD[GUARD_W-1:0];
+      assign settled = settle_reg == SETTLE[SETTLE_W-1:0];
 
+      // A module under repair stays out of service until its counts are
+      // cleared, whatever the request, because its upstream counts are wrong.
       always @(*) begin
         state_next = state_reg;
         guard_next = guard_reg;
+        settle_next = {SETTLE_W{1'b0}};
+        clear_im = 1'b0;
+        clear_cm = 1'b0;
         case (state_reg)
           STATE_SERVICE: begin
             guard_next = {GUARD_W{1'b0}};
@@ -75,17 +102,40 @@ module flo_fence #(
             end
           end
           STATE_DRAIN: begin
-            if (guard_reg != GUARD[GUARD_W-1:0]) begin
+            if (!guard_done) begin
               guard_next = guard_reg + 1'b1;
             end
-            if (!fence_req[center]) begin
+            if (guard_done && cm_empty[center]) begin
+              settle_next = settled ? settle_reg : settle_reg + 1'b1;
+            end
+            if (repair_reg) begin
+              if (settled) begin
+                state_next  = STATE_CLEAR_IM;
+                settle_next = {SETTLE_W{1'b0}};
+                clear_im    = 1'b1;
+              end
+            end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
-            end else if (guard_reg == GUARD[GUARD_W-1:0] && all_idle) begin
+            end else if (guard_done && all_idle) begin
               state_next = STATE_FENCED;
             end
           end
+          STATE_CLEAR_IM: begin
+            if (om_empty[center]) begin
+              settle_next = settled ? settle_reg : settle_reg + 1'b1;
+            end
+            if (settled) begin
+              state_next = STATE_CLEAR_CM;
+              clear_cm   = 1'b1;
+            end
+          end
+          STATE_CLEAR_CM: begin
+            state_next = fence_req[center] ? STATE_FENCED : STATE_SERVICE;
+          end
           default: begin
-            if (!fence_req[center]) begin
+            if (repair_reg) begin
+              state_next = STATE_DRAIN;
+            end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
             end
           end
@@ -94,17 +144,25 @@ module flo_fence #(
 
       always @(posedge clk) begin
         if (rst) begin
-          state_reg <= STATE_SERVICE;
-          guard_reg <= {GUARD_W{1'b0}};
+          state_reg  <= STATE_SERVICE;
+          guard_reg  <= {GUARD_W{1'b0}};
+          settle_reg <= {SETTLE_W{1'b0}};
+          repair_reg <= 1'b0;
         end else begin
-          state_reg <= state_next;
-          guard_reg <= guard_next;
+          state_reg  <= state_next;
+          guard_reg  <= guard_next;
+          settle_reg <= settle_next;
+          // a loss seen during the clearing is repaired once more
+          repair_reg <= cm_lost[center] || (repair_reg && !clear_cm);
         end
       end
 
       assign cm_enable[center]    = (state_reg == STATE_SERVICE) && !fence_req[center];
       assign fence_status[center] = (state_reg == STATE_FENCED);
-      assign draining[center]     = (state_reg == STATE_DRAIN);
+      assign draining[center]     = (state_reg != STATE_SERVICE) && (state_reg != STATE_FENCED);
+      assign resync_im[center]    = clear_im;
+      assign resync_cm[center]    = clear_cm;
+      assign repair[center]       = repair_reg;
     end
   endgenerate
 

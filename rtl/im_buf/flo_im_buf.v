@@ -27,6 +27,7 @@ module flo_im_buf (
     ecc_dbe_vld,
     ecc_port,
     ecc_class,
+    drop_link,
     fatal_ctl,
     fatal_range
 );
@@ -68,6 +69,7 @@ module flo_im_buf (
   output [MOD_PORTS-1:0] ecc_dbe_vld;
   output [MOD_PORTS*PORT_W-1:0] ecc_port;
   output [MOD_PORTS*CLASS_W-1:0] ecc_class;
+  output [CENTERS-1:0] drop_link;
   output fatal_ctl;
   output fatal_range;
 
@@ -97,6 +99,7 @@ module flo_im_buf (
   reg  [       CENTERS*MOD_PORTS-1:0] select_reg;
   reg  [                 CENTERS-1:0] link_vld_reg;
   reg  [                 CENTERS-1:0] link_sop_reg;
+  reg  [                 CENTERS-1:0] drop_link_reg;
   reg  [       CENTERS*LINK_BITS-1:0] link_data_reg;
   reg  [       CENTERS*LINK_BITS-1:0] link_hold_reg;
   reg  [   CENTERS*CTL_CODE_BITS-1:0] link_ctl_reg;
@@ -232,7 +235,9 @@ module flo_im_buf (
       reg [LINK_BITS-1:0] first_beat;
       reg [LINK_BITS-1:0] second_beat;
       reg [CTL_CODE_BITS-1:0] ctl;
-      wire [MOD_PORTS-1:0] select = select_reg[j*MOD_PORTS+:MOD_PORTS];
+      // a cell whose control word was lost in the bank leaves its slot empty
+      wire [MOD_PORTS-1:0] select = select_reg[j*MOD_PORTS+:MOD_PORTS] & ~read_ctl_double;
+      wire drop = |(select_reg[j*MOD_PORTS+:MOD_PORTS] & read_ctl_double);
       integer src;
 
       always @* begin
@@ -245,6 +250,14 @@ module flo_im_buf (
             second_beat = second_beat | fixed_cell[src*CELL_CODE_BITS+LINK_BITS+:LINK_BITS];
             ctl = ctl | fixed_ctl[src*CTL_CODE_BITS+:CTL_CODE_BITS];
           end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst) begin
+          drop_link_reg[j] <= 1'b0;
+        end else begin
+          drop_link_reg[j] <= drop;
         end
       end
 
@@ -283,9 +296,9 @@ module flo_im_buf (
       fatal_range_reg <= 1'b0;
     end else begin
       ecc_sbe_reg <= out_vld & any_single;
-      ecc_dbe_reg <= out_vld & data_double;
+      ecc_dbe_reg <= out_vld & (data_double | read_ctl_double);
       ecc_class_reg <= out_class;
-      fatal_ctl_reg <= (|(out_vld & read_ctl_double)) || (|write_ctl_double);
+      fatal_ctl_reg <= |write_ctl_double;
       fatal_range_reg <= (|adm_range_err) || (|store_range_err);
     end
   end
@@ -297,6 +310,7 @@ module flo_im_buf (
   assign ecc_sbe_vld = ecc_sbe_reg;
   assign ecc_dbe_vld = ecc_dbe_reg;
   assign ecc_class = ecc_class_reg;
+  assign drop_link = drop_link_reg;
   assign fatal_ctl = fatal_ctl_reg;
   assign fatal_range = fatal_range_reg;
 

@@ -10,6 +10,7 @@ module flo_im_credit #(
     input  wire [                                        CLASSES*9-1:0] cm_class_cap,
     input  wire [                                  CENTERS*MODULES-1:0] ret_vld,
     input  wire [                               CENTERS*MODULES*12-1:0] ret_payload,
+    input  wire [                                          CENTERS-1:0] resync,
     input  wire [                                          CENTERS-1:0] charge_vld,
     input  wire [                                          CENTERS-1:0] charge_mc,
     input  wire [    CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] charge_class,
@@ -63,6 +64,7 @@ module flo_im_credit #(
   wire [CENTERS*MODULES*BANK_LOCS-1:0] fault;
   wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_plus;
   wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_minus;
+  wire [CENTERS*MODULES*BANK_LOCS*USED_W-1:0] pool_held;
   wire [MODULES*BANK_LOCS-1:0] total_room1;
   wire [MODULES*BANK_LOCS-1:0] total_room2;
   wire [CENTERS-1:0] load_fault;
@@ -133,9 +135,12 @@ module flo_im_credit #(
           end
 
           always @(posedge clk) begin
-            if (rst) used_reg <= {USED_W{1'b0}};
+            if (rst || resync[j]) used_reg <= {USED_W{1'b0}};
             else used_reg <= used_next;
           end
+
+          assign pool_held[(ENTRY*BANK_LOCS+l)*USED_W+:USED_W] = (resync[j] && used_reg > 1) ?
+              used_reg - 1'b1 : {USED_W{1'b0}};
 
           // room for one more cell, and for two
           if (LOC_MC) begin : g_mc
@@ -155,7 +160,7 @@ module flo_im_credit #(
 
         // one charge and one return per crosspoint bank and cycle
         always @(posedge clk) begin
-          if (rst) begin
+          if (rst || resync[j]) begin
             pool_reg <= {POOL_W{1'b0}};
             cls_reg  <= {CLASSES * CLS_W{1'b0}};
           end else begin
@@ -175,7 +180,7 @@ module flo_im_credit #(
       assign load_fault[j] = (load_reg + charge_copies) < return_copies;
 
       always @(posedge clk) begin
-        if (rst) load_reg <= {LOAD_W{1'b0}};
+        if (rst || resync[j]) load_reg <= {LOAD_W{1'b0}};
         else load_reg <= load_reg + charge_copies - return_copies;
       end
 
@@ -194,19 +199,23 @@ module flo_im_credit #(
       for (l = 0; l < BANK_LOCS; l = l + 1) begin : g_loc
         wire [CENTERS-1:0] plus_bits;
         wire [CENTERS-1:0] minus_bits;
+        wire [CENTERS*USED_W-1:0] held_cells;
         reg [TOTAL_W-1:0] total_reg;
         wire [CAP_W-1:0] total_wide = {{(CAP_W - TOTAL_W) {1'b0}}, total_reg};
 
         for (j = 0; j < CENTERS; j = j + 1) begin : g_bit
           assign plus_bits[j] = pool_plus[(j*MODULES+o)*BANK_LOCS+l];
           assign minus_bits[j] = pool_minus[(j*MODULES+o)*BANK_LOCS+l];
+          assign held_cells[j*USED_W+:USED_W] = pool_held[((j*MODULES+o)*BANK_LOCS+l)*USED_W+:USED_W];
         end
 
         // Cells of one location charged to several CMs in one cycle can pass
         // the cap together. The per-bank counts still bound every CM bank.
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
-          else total_reg <= total_reg + count_centers(plus_bits) - count_centers(minus_bits);
+          else
+            total_reg <= total_reg + count_centers(plus_bits) - count_centers(minus_bits)
+                - sum_held(held_cells);
         end
 
         assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;
@@ -235,6 +244,18 @@ module flo_im_credit #(
     begin
       count_centers = {TOTAL_W{1'b0}};
       for (i = 0; i < CENTERS; i = i + 1) count_centers = count_centers + bits[i];
+    end
+  endfunction
+
+  // pool cells of the center modules being resynchronized
+  function automatic [TOTAL_W-1:0] sum_held;
+    input [CENTERS*USED_W-1:0] cells;
+    integer i;
+    begin
+      sum_held = {TOTAL_W{1'b0}};
+      for (i = 0; i < CENTERS; i = i + 1) begin
+        sum_held = sum_held + {{(TOTAL_W - USED_W) {1'b0}}, cells[i*USED_W+:USED_W]};
+      end
     end
   endfunction
 

@@ -15,11 +15,13 @@ module flo_im_disp #(
     output reg  [                                          MOD_PORTS-1:0] gnt_vld,
     output reg  [MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] gnt_queue,
     output reg  [    MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] gnt_link,
+    output reg  [                                  MOD_PORTS*MODULES-1:0] gnt_omset,
     input  wire [                                    CENTERS*MODULES-1:0] ret_vld,
     input  wire [                                 CENTERS*MODULES*12-1:0] ret_payload,
     input  wire [                                                    8:0] cm_loc_cap,
     input  wire [                                          CLASSES*9-1:0] cm_class_cap,
     input  wire [                                            CENTERS-1:0] cm_enable,
+    input  wire [                                            CENTERS-1:0] resync,
     output wire [                                            CENTERS-1:0] cm_idle,
     output reg                                                            fatal
 );
@@ -100,6 +102,7 @@ module flo_im_disp #(
       .hold_queue (hold_queue),
       .ret_vld    (ret_vld),
       .ret_payload(ret_payload),
+      .resync     (resync),
       .q_nonempty (q_nonempty),
       .q_two      (q_two),
       .q_free     (q_free),
@@ -122,6 +125,7 @@ module flo_im_disp #(
       .cm_class_cap(cm_class_cap),
       .ret_vld     (ret_vld),
       .ret_payload (ret_payload),
+      .resync      (resync),
       .charge_vld  (charge_vld),
       .charge_mc   (charge_mc),
       .charge_class(charge_class),
@@ -534,6 +538,7 @@ module flo_im_disp #(
   always @(posedge clk) begin
     gnt_queue <= take_queue;
     gnt_link  <= take_link;
+    gnt_omset <= c_oms;
   end
 
   function automatic [QUEUE_W-1:0] queue_index;

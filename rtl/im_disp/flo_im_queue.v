@@ -16,6 +16,7 @@ module flo_im_queue #(
     input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
     input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
     input  wire [                                   CENTERS*MODULES*12-1:0] ret_payload,
+    input  wire [                                              CENTERS-1:0] resync,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_nonempty,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_two,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
@@ -181,9 +182,11 @@ module flo_im_queue #(
             avoid_reg <= 1'b0;
           end else begin
             count_reg <= count_next;
-            inflight_reg <= inflight_next;
+            // resynchronization of the pinned center module
+            if (resync[pin_reg]) inflight_reg <= {INFLIGHT_W{1'b0}};
+            else inflight_reg <= inflight_next;
             if (take) pin_reg <= tl;
-            held_reg <= (held_reg || hold) && inflight_next != 0;
+            held_reg <= (held_reg || hold) && inflight_next != 0 && !resync[pin_reg];
             // a grant read ahead before the hold may still use the old
             // module, so only a move clears the mark
             if (take && tl != pin_reg) avoid_reg <= 1'b0;

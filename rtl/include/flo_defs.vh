@@ -71,6 +71,15 @@ localparam RET_OC_MC_BIT = 0;
 localparam RET_OC_CLASS_LSB = 1;
 localparam RET_OC_W = 3;
 
+// coded lanes of the return networks: bit 0 valid, then the payload, then the
+// check bits of the (72,64) code shortened to these data bits
+localparam LANE_DATA_CI_W = 1 + RET_CI_W;
+localparam LANE_DATA_OC_W = 1 + RET_OC_W;
+localparam LANE_DATA_DROP_W = 1;
+localparam LANE_CI_W = LANE_DATA_CI_W + CHECK_BITS;
+localparam LANE_OC_W = LANE_DATA_OC_W + CHECK_BITS;
+localparam LANE_DROP_W = LANE_DATA_DROP_W + CHECK_BITS;
+
 // bank sizes per stage
 localparam IM_CLASS_SHARE = 64;
 localparam CM_CLASS_SHARE = 9;

@@ -33,6 +33,7 @@ module flo_om #(
     ecc_dbe_vld,
     fatal_ctl_double,
     fatal_ctl_link,
+    link_empty,
     fatal_count_range,
     fatal_tag_overflow
 );
@@ -91,6 +92,7 @@ module flo_om #(
   output wire [MOD_PORTS-1:0] ecc_dbe_vld;
   output wire fatal_ctl_double;
   output wire [CENTERS-1:0] fatal_ctl_link;
+  output wire [CENTERS-1:0] link_empty;
   output wire fatal_count_range;
   output wire fatal_tag_overflow;
 
@@ -611,6 +613,18 @@ module flo_om #(
       end
     end
   endgenerate
+
+  // banks of each center module empty
+  reg [CENTERS-1:0] link_empty_reg;
+  integer empty_link;
+  always @(posedge clk) begin
+    for (empty_link = 0; empty_link < CENTERS; empty_link = empty_link + 1) begin
+      link_empty_reg[empty_link] <=
+          !(|bank_used[empty_link*MOD_PORTS*OM_DEPTH+:MOD_PORTS*OM_DEPTH]);
+    end
+  end
+
+  assign link_empty = link_empty_reg;
 
   // fatal events
   always @(posedge clk) begin

@@ -47,7 +47,10 @@ module flo_top #(
   localparam SRC_CM_CTL = SRC_CM_DATA + CENTERS * MODULES;
   localparam SRC_OM_LINK = SRC_CM_CTL + CENTERS * MODULES;
   localparam SRC_OM_PORT = SRC_OM_LINK + MODULES * CENTERS;
-  localparam SRC_FATAL = SRC_OM_PORT + PORTS;
+  localparam SRC_IM_DROP = SRC_OM_PORT + PORTS;
+  localparam SRC_CM_DROP = SRC_IM_DROP + MODULES * CENTERS;
+  localparam SRC_LOST = SRC_CM_DROP + CENTERS * MODULES;
+  localparam SRC_FATAL = SRC_LOST + CENTERS;
   localparam FATAL_W = 3;
   localparam ERR_SOURCES = SRC_FATAL + FATAL_W;
   localparam ERR_CAUSE_W = 4;
@@ -57,7 +60,9 @@ module flo_top #(
   // ecc reports of any source port, those that can carry a double error first
   localparam ECC_CM_DATA = 0;
   localparam ECC_OM_PORT = ECC_CM_DATA + CENTERS * MODULES;
-  localparam ECC_DOUBLE_SOURCES = ECC_OM_PORT + PORTS;
+  localparam ECC_IM_DROP = ECC_OM_PORT + PORTS;
+  localparam ECC_CM_DROP = ECC_IM_DROP + MODULES * CENTERS;
+  localparam ECC_DOUBLE_SOURCES = ECC_CM_DROP + CENTERS * MODULES;
   localparam ECC_CM_CTL = ECC_DOUBLE_SOURCES;
   localparam ECC_OM_LINK = ECC_CM_CTL + CENTERS * MODULES;
   localparam ECC_SOURCES = ECC_OM_LINK + MODULES * CENTERS;
@@ -95,7 +100,15 @@ module flo_top #(
   wire [                           MODULES-1:0] im_fatal_ctl;
   wire [                           MODULES-1:0] im_fatal_range;
   wire [                           MODULES-1:0] disp_fatal_range;
-  wire [                           CENTERS-1:0] cm_fatal_ctl;
+  wire [                           CENTERS-1:0] cm_lost;
+  wire [                           CENTERS-1:0] cm_empty;
+  wire [                           CENTERS-1:0] om_empty;
+  wire [                           CENTERS-1:0] resync_im;
+  wire [                           CENTERS-1:0] resync_cm;
+  wire [                           CENTERS-1:0] repair;
+  wire [                   MODULES*CENTERS-1:0] im_lost;
+  wire [                           CENTERS-1:0] cm_side_lost;
+  wire [                   MODULES*CENTERS-1:0] om_link_empty;
   wire [                           CENTERS-1:0] cm_fatal_range;
   wire [                           MODULES-1:0] om_fatal_ctl;
   wire [                           MODULES-1:0] om_fatal_range;
@@ -146,17 +159,32 @@ module flo_top #(
   wire [         MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
   wire [     MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
 
+  // Return networks. Every lane is coded: bit 0 valid, the payload above it,
+  // the check bits on top (LANE_*_W in flo_defs.vh). A lane not addressed to a
+  // destination reads zero.
+  wire [         CENTERS*MODULES*LANE_CI_W-1:0] cm_ret_lane;
+  wire [ MODULES*CENTERS*MODULES*LANE_CI_W-1:0] im_ret_lane;
+  wire [          PORTS*LANE_OC_W-1:0] om_ret_lane;
+  wire [CENTERS*MODULES*MOD_PORTS*LANE_OC_W-1:0] cm_oret_lane;
+  wire [                   CENTERS*MODULES-1:0] cm_drop_link;
+  wire [       CENTERS*MODULES*LANE_DROP_W-1:0] cm_drop_lane;
+  wire [       CENTERS*MODULES*MOD_W-1:0] cm_drop_dst;
+  wire [MODULES*CENTERS*MODULES*LANE_DROP_W-1:0] im_drop_lane;
+  wire [       MODULES*CENTERS*LANE_DROP_W-1:0] om_drop_lane;
+  wire [          MODULES*CENTERS*CM_W-1:0] om_drop_dst;
+  wire [CENTERS*MODULES*CENTERS*LANE_DROP_W-1:0] cm_odrop_lane;
+  wire [           MODULES*CENTERS*MODULES-1:0] im_ret_unused;
+  wire [         CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_unused;
+  wire [           MODULES*CENTERS*MODULES-1:0] im_drop_unused;
+  wire [           CENTERS*MODULES*CENTERS-1:0] cm_odrop_unused;
+
   // returns
   wire [                   CENTERS*MODULES-1:0] cm_ret_vld;
   wire [             CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
   wire [          CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
-  wire [           MODULES*CENTERS*MODULES-1:0] im_ret_vld;
-  wire [  MODULES*CENTERS*MODULES*RET_CI_W-1:0] im_ret_payload;
   wire [                             PORTS-1:0] om_ret_vld;
   wire [                        PORTS*CM_W-1:0] om_ret_dst;
   wire [                    PORTS*RET_OC_W-1:0] om_ret_payload;
-  wire [         CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_vld;
-  wire [CENTERS*MODULES*MOD_PORTS*RET_OC_W-1:0] cm_oret_payload;
 
   // link transpose
   genvar side_a;
@@ -197,6 +225,14 @@ module flo_top #(
       wire [               MOD_PORTS-1:0] gnt_vld;
       wire [       MOD_PORTS*QUEUE_W-1:0] gnt_queue;
       wire [          MOD_PORTS*CM_W-1:0] gnt_link;
+      wire [       MOD_PORTS*MODULES-1:0] gnt_omset;
+      wire [                 CENTERS-1:0] bank_drop;
+      wire [         CENTERS*MODULES-1:0] ret_vld;
+      wire [CENTERS*MODULES*RET_CI_W-1:0] ret_payload;
+      wire [     CENTERS*LANE_DROP_W-1:0] notice_lane;
+      wire [                 CENTERS-1:0] drop_vld;
+      wire [          CENTERS*PORT_W-1:0] drop_port;
+      wire [         CENTERS*CLASS_W-1:0] drop_class;
       wire [               MOD_PORTS-1:0] evt_hdr_err;
       wire [               MOD_PORTS-1:0] evt_frm_err;
       wire [               MOD_PORTS-1:0] evt_room_drop;
@@ -281,6 +317,7 @@ module flo_top #(
           .ecc_dbe_vld(ecc_dbe_vld),
           .ecc_port   (ecc_port),
           .ecc_class  (ecc_class),
+          .drop_link  (bank_drop),
           .fatal_ctl  (im_fatal_ctl[im]),
           .fatal_range(im_fatal_range[im])
       );
@@ -300,14 +337,73 @@ module flo_top #(
           .gnt_vld     (gnt_vld),
           .gnt_queue   (gnt_queue),
           .gnt_link    (gnt_link),
-          .ret_vld     (im_ret_vld[im*CENTERS*MODULES+:CENTERS*MODULES]),
-          .ret_payload (im_ret_payload[im*CENTERS*MODULES*RET_CI_W+:CENTERS*MODULES*RET_CI_W]),
+          .gnt_omset   (gnt_omset),
+          .ret_vld     (ret_vld),
+          .ret_payload (ret_payload),
           .cm_loc_cap  (cm_loc_cap),
           .cm_class_cap(cm_class_cap),
           .cm_enable   (cm_enable),
+          .resync      (resync_im),
           .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
           .fatal       (disp_fatal_range[im])
       );
+
+      // drop notices of this module's links
+      genvar notice_link;
+      for (notice_link = 0; notice_link < CENTERS; notice_link = notice_link + 1) begin : g_notice
+        localparam integer NOTICE_LANE = (im * CENTERS + notice_link) * MODULES + im;
+        assign notice_lane[notice_link*LANE_DROP_W+:LANE_DROP_W] =
+            im_drop_lane[NOTICE_LANE*LANE_DROP_W+:LANE_DROP_W];
+      end
+
+      flo_im_drop #(
+          .MOD_PORTS   (MOD_PORTS),
+          .CENTERS     (CENTERS),
+          .MODULES     (MODULES),
+          .CLASSES     (CLASSES),
+          .MODULE_INDEX(im)
+      ) u_im_drop (
+          .clk          (clk),
+          .rst          (rst),
+          .gnt_vld      (gnt_vld),
+          .gnt_queue    (gnt_queue),
+          .gnt_link     (gnt_link),
+          .gnt_omset    (gnt_omset),
+          .local_drop   (bank_drop),
+          .s_ret_lane   (im_ret_lane[im*CENTERS*MODULES*LANE_CI_W+:CENTERS*MODULES*LANE_CI_W]),
+          .s_drop_lane  (notice_lane),
+          .m_ret_vld    (ret_vld),
+          .m_ret_payload(ret_payload),
+          .lost         (im_lost[im*CENTERS+:CENTERS]),
+          .drop_vld     (drop_vld),
+          .drop_port    (drop_port),
+          .drop_class   (drop_class)
+      );
+
+      // drops of this module's cells, counted once as double errors
+      genvar drop_link;
+      for (drop_link = 0; drop_link < CENTERS; drop_link = drop_link + 1) begin : g_drop_err
+        localparam integer DROP_SOURCE = SRC_IM_DROP + im * CENTERS + drop_link;
+        localparam integer DROP_REPORT = ECC_IM_DROP + im * CENTERS + drop_link;
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_drop_record (
+            .hit({3'd0, drop_vld[drop_link], 4'd0}),
+            .port(drop_port[drop_link*PORT_W+:PORT_W]),
+            .class_id(drop_class[drop_link*CLASS_W+:CLASS_W]),
+            .vld(err_vld[DROP_SOURCE]),
+            .cause(err_cause[DROP_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[DROP_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[DROP_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        assign report_single[DROP_REPORT] = 1'b0;
+        assign report_double[DROP_REPORT] = drop_vld[drop_link];
+        assign report_port[DROP_REPORT*PORT_W+:PORT_W] = drop_port[drop_link*PORT_W+:PORT_W];
+        assign report_class[DROP_REPORT*CLASS_W+:CLASS_W] = drop_class[drop_link*CLASS_W+:CLASS_W];
+      end
 
       assign bank_ecc_single[im*MOD_PORTS+:MOD_PORTS] = ecc_sbe_vld;
       assign bank_ecc_double[im*MOD_PORTS+:MOD_PORTS] = ecc_dbe_vld;
@@ -361,6 +457,58 @@ module flo_top #(
       wire [        MODULES-1:0] ctl_sbe_vld;
       wire [ MODULES*PORT_W-1:0] ctl_sbe_port;
       wire [MODULES*CLASS_W-1:0] ctl_sbe_class;
+      wire [        MODULES-1:0] notice;
+      wire [        MODULES-1:0] notice_lost;
+      wire [MODULES*MOD_PORTS-1:0] oret_vld;
+      wire [MODULES*MOD_PORTS*RET_OC_W-1:0] oret_payload;
+      wire [MODULES*MOD_PORTS-1:0] oret_lost;
+      wire [        MODULES-1:0] drop_vld;
+      wire [ MODULES*PORT_W-1:0] drop_port;
+      wire [MODULES*CLASS_W-1:0] drop_class;
+
+      // returns and drop notices from the output modules
+      genvar ret_lane;
+      for (ret_lane = 0; ret_lane < MODULES * MOD_PORTS; ret_lane = ret_lane + 1) begin : g_oret
+        localparam integer LANE = cm * MODULES * MOD_PORTS + ret_lane;
+        wire [LANE_DATA_OC_W-1:0] data;
+        wire single;
+
+        flo_lane_dec #(
+            .DATA_W(LANE_DATA_OC_W)
+        ) u_dec (
+            .lane  (cm_oret_lane[LANE*LANE_OC_W+:LANE_OC_W]),
+            .data  (data),
+            .single(single),
+            .lost  (oret_lost[ret_lane])
+        );
+
+        assign oret_vld[ret_lane] = data[0] && !oret_lost[ret_lane];
+        assign oret_payload[ret_lane*RET_OC_W+:RET_OC_W] = data[1+:RET_OC_W];
+
+        wire unused_single = single;
+      end
+
+      genvar notice_om;
+      for (notice_om = 0; notice_om < MODULES; notice_om = notice_om + 1) begin : g_notice
+        localparam integer LANE = (cm * MODULES + notice_om) * CENTERS + cm;
+        wire [LANE_DATA_DROP_W-1:0] data;
+        wire single;
+
+        flo_lane_dec #(
+            .DATA_W(LANE_DATA_DROP_W)
+        ) u_dec (
+            .lane  (cm_odrop_lane[LANE*LANE_DROP_W+:LANE_DROP_W]),
+            .data  (data),
+            .single(single),
+            .lost  (notice_lost[notice_om])
+        );
+
+        assign notice[notice_om] = data[0] && !notice_lost[notice_om];
+
+        wire unused_single = single;
+      end
+
+      assign cm_side_lost[cm] = (|notice_lost) || (|oret_lost);
 
       flo_cm #(
           .MOD_PORTS(MOD_PORTS),
@@ -381,8 +529,10 @@ module flo_top #(
           .m_ret_vld(cm_ret_vld[cm*MODULES+:MODULES]),
           .m_ret_dst(cm_ret_dst[cm*MODULES*MOD_W+:MODULES*MOD_W]),
           .m_ret_payload(cm_ret_payload[cm*MODULES*RET_CI_W+:MODULES*RET_CI_W]),
-          .s_ret_vld(cm_oret_vld[cm*MODULES*MOD_PORTS+:MODULES*MOD_PORTS]),
-          .s_ret_payload(cm_oret_payload[cm*MODULES*MOD_PORTS*RET_OC_W+:MODULES*MOD_PORTS*RET_OC_W]),
+          .s_ret_vld(oret_vld),
+          .s_ret_payload(oret_payload),
+          .s_drop(notice),
+          .resync(resync_cm[cm]),
           .om_loc_cap(om_loc_cap),
           .om_class_cap(om_class_cap),
           .ecc_sbe_vld(ecc_sbe_vld),
@@ -392,12 +542,19 @@ module flo_top #(
           .ctl_sbe_vld(ctl_sbe_vld),
           .ctl_sbe_port(ctl_sbe_port),
           .ctl_sbe_class(ctl_sbe_class),
-          .fatal_ctl(cm_fatal_ctl[cm]),
+          .drop_link(cm_drop_link[cm*MODULES+:MODULES]),
+          .drop_vld(drop_vld),
+          .drop_port(drop_port),
+          .drop_class(drop_class),
+          .idle(cm_empty[cm]),
           .fatal_range(cm_fatal_range[cm])
       );
 
+
       genvar lane;
       for (lane = 0; lane < MODULES; lane = lane + 1) begin : g_err
+        localparam integer DROP_SOURCE = SRC_CM_DROP + cm * MODULES + lane;
+        localparam integer DROP_REPORT = ECC_CM_DROP + cm * MODULES + lane;
         localparam integer DATA_SOURCE = SRC_CM_DATA + cm * MODULES + lane;
         localparam integer CTL_SOURCE = SRC_CM_CTL + cm * MODULES + lane;
         localparam integer DATA_REPORT = ECC_CM_DATA + cm * MODULES + lane;
@@ -428,6 +585,24 @@ module flo_top #(
             .record_port(err_port[CTL_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
             .record_class(err_class[CTL_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
         );
+
+        flo_err_record #(
+            .PORT_W (PORT_W),
+            .CLASS_W(CLASS_W)
+        ) u_drop_record (
+            .hit({3'd0, drop_vld[lane], 4'd0}),
+            .port(drop_port[lane*PORT_W+:PORT_W]),
+            .class_id(drop_class[lane*CLASS_W+:CLASS_W]),
+            .vld(err_vld[DROP_SOURCE]),
+            .cause(err_cause[DROP_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+            .record_port(err_port[DROP_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+            .record_class(err_class[DROP_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+        );
+
+        assign report_single[DROP_REPORT] = 1'b0;
+        assign report_double[DROP_REPORT] = drop_vld[lane];
+        assign report_port[DROP_REPORT*PORT_W+:PORT_W] = drop_port[lane*PORT_W+:PORT_W];
+        assign report_class[DROP_REPORT*CLASS_W+:CLASS_W] = drop_class[lane*CLASS_W+:CLASS_W];
 
         assign report_single[DATA_REPORT] = ecc_sbe_vld[lane];
         assign report_double[DATA_REPORT] = ecc_dbe_vld[lane];
@@ -507,6 +682,7 @@ module flo_top #(
           .ecc_dbe_vld       (ecc_dbe_vld),
           .fatal_ctl_double  (om_fatal_ctl[om]),
           .fatal_ctl_link    (om_fatal_link[om*CENTERS+:CENTERS]),
+          .link_empty        (om_link_empty[om*CENTERS+:CENTERS]),
           .fatal_count_range (om_fatal_range[om]),
           .fatal_tag_overflow(om_fatal_tag[om])
       );
@@ -603,37 +779,114 @@ module flo_top #(
     end
   endgenerate
 
+  // return lanes and drop notices, coded at the sender
+  genvar sender;
+  generate
+    for (sender = 0; sender < CENTERS * MODULES; sender = sender + 1) begin : g_cm_lane
+      flo_lane_enc #(
+          .DATA_W(LANE_DATA_CI_W)
+      ) u_ret_enc (
+          .data({cm_ret_payload[sender*RET_CI_W+:RET_CI_W], cm_ret_vld[sender]}),
+          .lane(cm_ret_lane[sender*LANE_CI_W+:LANE_CI_W])
+      );
+
+      flo_lane_enc #(
+          .DATA_W(LANE_DATA_DROP_W)
+      ) u_drop_enc (
+          .data(cm_drop_link[sender]),
+          .lane(cm_drop_lane[sender*LANE_DROP_W+:LANE_DROP_W])
+      );
+
+      // a notice goes back on the link it came in on
+      localparam integer SOURCE_IM = sender % MODULES;
+      assign cm_drop_dst[sender*MOD_W+:MOD_W] = SOURCE_IM[MOD_W-1:0];
+    end
+
+    for (sender = 0; sender < PORTS; sender = sender + 1) begin : g_om_lane
+      flo_lane_enc #(
+          .DATA_W(LANE_DATA_OC_W)
+      ) u_ret_enc (
+          .data({om_ret_payload[sender*RET_OC_W+:RET_OC_W], om_ret_vld[sender]}),
+          .lane(om_ret_lane[sender*LANE_OC_W+:LANE_OC_W])
+      );
+    end
+
+    for (sender = 0; sender < MODULES * CENTERS; sender = sender + 1) begin : g_om_drop
+      flo_lane_enc #(
+          .DATA_W(LANE_DATA_DROP_W)
+      ) u_drop_enc (
+          .data(om_fatal_link[sender]),
+          .lane(om_drop_lane[sender*LANE_DROP_W+:LANE_DROP_W])
+      );
+
+      localparam integer SOURCE_CM = sender % CENTERS;
+      assign om_drop_dst[sender*CM_W+:CM_W] = SOURCE_CM[CM_W-1:0];
+    end
+  endgenerate
+
   // return networks
   flo_credit #(
       .SOURCES  (CENTERS),
       .ENTRIES  (MODULES),
       .DESTS    (MODULES),
-      .PAYLOAD_W(RET_CI_W),
+      .PAYLOAD_W(LANE_CI_W),
       .LATENCY  (RET_LAT)
   ) u_credit_cm_im (
       .clk          (clk),
       .rst          (rst),
       .s_ret_vld    (cm_ret_vld),
       .s_ret_dst    (cm_ret_dst),
-      .s_ret_payload(cm_ret_payload),
-      .m_ret_vld    (im_ret_vld),
-      .m_ret_payload(im_ret_payload)
+      .s_ret_payload(cm_ret_lane),
+      .m_ret_vld    (im_ret_unused),
+      .m_ret_payload(im_ret_lane)
+  );
+
+  flo_credit #(
+      .SOURCES  (CENTERS),
+      .ENTRIES  (MODULES),
+      .DESTS    (MODULES),
+      .PAYLOAD_W(LANE_DROP_W),
+      .LATENCY  (RET_LAT)
+  ) u_drop_cm_im (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ret_vld    (cm_drop_link),
+      .s_ret_dst    (cm_drop_dst),
+      .s_ret_payload(cm_drop_lane),
+      .m_ret_vld    (im_drop_unused),
+      .m_ret_payload(im_drop_lane)
   );
 
   flo_credit #(
       .SOURCES  (MODULES),
       .ENTRIES  (MOD_PORTS),
       .DESTS    (CENTERS),
-      .PAYLOAD_W(RET_OC_W),
+      .PAYLOAD_W(LANE_OC_W),
       .LATENCY  (RET_LAT)
   ) u_credit_om_cm (
       .clk          (clk),
       .rst          (rst),
       .s_ret_vld    (om_ret_vld),
       .s_ret_dst    (om_ret_dst),
-      .s_ret_payload(om_ret_payload),
-      .m_ret_vld    (cm_oret_vld),
-      .m_ret_payload(cm_oret_payload)
+      .s_ret_payload(om_ret_lane),
+      .m_ret_vld    (cm_oret_unused),
+      .m_ret_payload(cm_oret_lane)
+  );
+
+  flo_credit #(
+      .SOURCES  (MODULES),
+      .ENTRIES  (CENTERS),
+      .DESTS    (CENTERS),
+      .PAYLOAD_W(LANE_DROP_W),
+      .LATENCY  (RET_LAT)
+  ) u_drop_om_cm (
+      .clk          (clk),
+      .rst          (rst),
+      .s_ret_vld    (om_fatal_link),
+      .s_ret_dst    (om_drop_dst),
+      .s_ret_payload(om_drop_lane),
+      .m_ret_vld    (cm_odrop_unused),
+      .m_ret_payload(cm_odrop_lane)
   );
 
   // fence
@@ -649,29 +902,55 @@ module flo_top #(
       .cm_idle     (cm_idle),
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
+      .cm_lost     (cm_lost),
+      .cm_empty    (cm_empty),
+      .om_empty    (om_empty),
       .cm_enable   (cm_enable),
+      .resync_im   (resync_im),
+      .resync_cm   (resync_cm),
+      .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
       .fence_auto  (fence_auto)
   );
 
-  // fatal errors that a center module is blamed for
+  // errors that a center module is blamed for: a counter out of range, and a
+  // return or drop notice lost on its way from or to it
   genvar blamed;
   generate
     for (blamed = 0; blamed < CENTERS; blamed = blamed + 1) begin : g_blame
-      wire [MODULES-1:0] om_links;
+      localparam integer LOST_SOURCE = SRC_LOST + blamed;
+      localparam [PORT_W-1:0] CENTER_ID = blamed;
+      wire [MODULES-1:0] im_side;
+      wire [MODULES-1:0] om_side;
 
-      genvar om_index;
-      for (om_index = 0; om_index < MODULES; om_index = om_index + 1) begin : g_om
-        assign om_links[om_index] = om_fatal_link[om_index*CENTERS+blamed];
+      genvar module_index;
+      for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_om
+        assign im_side[module_index] = im_lost[module_index*CENTERS+blamed];
+        assign om_side[module_index] = om_link_empty[module_index*CENTERS+blamed];
       end
 
-      assign cm_fatal[blamed] = cm_fatal_ctl[blamed] || cm_fatal_range[blamed] || (|om_links);
+      assign cm_lost[blamed]  = (|im_side) || cm_side_lost[blamed];
+      assign om_empty[blamed] = &om_side;
+      assign cm_fatal[blamed] = cm_fatal_range[blamed] || cm_lost[blamed];
+
+      flo_err_record #(
+          .PORT_W (PORT_W),
+          .CLASS_W(1)
+      ) u_lost_record (
+          .hit({2'd0, cm_lost[blamed], 5'd0}),
+          .port(CENTER_ID),
+          .class_id(1'b0),
+          .vld(err_vld[LOST_SOURCE]),
+          .cause(err_cause[LOST_SOURCE*ERR_CAUSE_W+:ERR_CAUSE_W]),
+          .record_port(err_port[LOST_SOURCE*ERR_PORT_W+:ERR_PORT_W]),
+          .record_class(err_class[LOST_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
+      );
     end
   endgenerate
 
   // fatal causes, also logged after every other error
-  assign fatal[0] = |{im_fatal_ctl, cm_fatal_ctl, om_fatal_ctl};
+  assign fatal[0] = |im_fatal_ctl;
   assign fatal[1] = |{im_fatal_range, disp_fatal_range, cm_fatal_range, om_fatal_range};
   assign fatal[2] = |om_fatal_tag;
 
@@ -782,5 +1061,19 @@ module flo_top #(
       .stats_addr       (stats_addr),
       .stats_rd_data    (stats_rd_data)
   );
+
+  // the coded lanes stand without their valid bits, and a drop in the output
+  // module is counted by the center module from its own log
+  wire unused_top = &{
+    1'b0,
+    im_ret_unused,
+    cm_oret_unused,
+    im_drop_unused,
+    cm_odrop_unused,
+    im_drop_lane,
+    cm_odrop_lane,
+    om_fatal_ctl,
+    repair
+  };
 
 endmodule

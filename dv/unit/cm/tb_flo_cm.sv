@@ -42,7 +42,11 @@ module tb_flo_cm #(
   logic [MODULES-1:0] ctl_sbe_vld;
   logic [MODULES*PORT_W-1:0] ctl_sbe_port;
   logic [MODULES*CLASS_W-1:0] ctl_sbe_class;
-  logic fatal_ctl;
+  logic [MODULES-1:0] drop_link;
+  logic [MODULES-1:0] drop_vld;
+  logic [MODULES*PORT_W-1:0] drop_port;
+  logic [MODULES*CLASS_W-1:0] drop_class;
+  logic idle;
   logic fatal_range;
 
   flo_cm #(
@@ -75,7 +79,13 @@ module tb_flo_cm #(
       .ctl_sbe_vld  (ctl_sbe_vld),
       .ctl_sbe_port (ctl_sbe_port),
       .ctl_sbe_class(ctl_sbe_class),
-      .fatal_ctl    (fatal_ctl),
+      .s_drop       ('0),
+      .resync       (1'b0),
+      .drop_link    (drop_link),
+      .drop_vld     (drop_vld),
+      .drop_port    (drop_port),
+      .drop_class   (drop_class),
+      .idle         (idle),
       .fatal_range  (fatal_range)
   );
 
@@ -457,7 +467,7 @@ module tb_flo_cm #(
         end
       end
       for (int src_im = 0; src_im < MODULES; src_im++) if (ctl_sbe_vld[src_im]) seen_ctl_sbe++;
-      if (fatal_ctl) seen_fatal++;
+      if (|drop_link) seen_fatal++;
       if (fatal_range) fail("credit counter out of range");
     end
   endtask
@@ -555,7 +565,7 @@ module tb_flo_cm #(
       fail("output 0 credit counts not back to zero");
     end
 
-    if (seen_fatal != 0) fail($sformatf("%0d fatal control errors", seen_fatal));
+    if (seen_fatal != 0) fail($sformatf("%0d drop notices", seen_fatal));
 
     // a location without output credit holds back no other location
     hold[0][0][CLASSES-1] = 1'b1;
@@ -588,13 +598,13 @@ module tb_flo_cm #(
     hold[0][0][CLASSES-1] = 1'b0;
     while (copies_due != 0 && cycle < TIMEOUT) step();
 
-    // a double error in the control word is fatal and the cell is not stored
+    // a double error in the control word drops the cell with one drop notice
     pending[0].push_back(make_cell(0, 1'b0));
     pending[0][0].ctl_double = 1'b1;
     repeat (40) begin
       step();
     end
-    if (seen_fatal != 1) fail($sformatf("fatal control errors %0d, want 1", seen_fatal));
+    if (seen_fatal != 1) fail($sformatf("drop notices %0d, want 1", seen_fatal));
 
     if (seen_sbe != want_sbe) fail($sformatf("single errors %0d, want %0d", seen_sbe, want_sbe));
     if (seen_dbe != want_dbe) fail($sformatf("double errors %0d, want %0d", seen_dbe, want_dbe));

@@ -22,6 +22,12 @@ module tb_flo_fence;
   logic [MODULES*CENTERS-1:0] cm_idle = '0;
   logic auto_fence = 1'b0;
   logic [CENTERS-1:0] cm_fatal = '0;
+  logic [CENTERS-1:0] cm_lost = '0;
+  logic [CENTERS-1:0] cm_empty = '0;
+  logic [CENTERS-1:0] om_empty = '0;
+  wire [CENTERS-1:0] resync_im;
+  wire [CENTERS-1:0] resync_cm;
+  wire [CENTERS-1:0] repair;
   wire [CENTERS-1:0] cm_enable;
   wire [CENTERS-1:0] fence_status;
   wire [CENTERS-1:0] draining;
@@ -39,7 +45,13 @@ module tb_flo_fence;
       .cm_idle     (cm_idle),
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
+      .cm_lost     (cm_lost),
+      .cm_empty    (cm_empty),
+      .om_empty    (om_empty),
       .cm_enable   (cm_enable),
+      .resync_im   (resync_im),
+      .resync_cm   (resync_cm),
+      .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
       .fence_auto  (fence_auto)
@@ -63,6 +75,8 @@ module tb_flo_fence;
   int autos = 0;
   int spared = 0;
   int refused = 0;
+  int cleared_im = 0;
+  int cleared_cm = 0;
   int seed;
 
   always_ff @(posedge clk) begin
@@ -167,6 +181,49 @@ module tb_flo_fence;
     repeat (2) cycle();
     if (fence_req != ~CENTERS'(2)) fail($sformatf("fence_req %b after a full sweep", fence_req));
     software('0);
+
+    // a lost return: the IMs' counts are cleared once the module is empty, then its own counts
+    // once the output modules are, and a 0 written meanwhile takes effect afterwards
+    auto_fence = 0;
+    cm_empty = '0;
+    om_empty = '0;
+    cm_lost = CENTERS'(1);
+    cycle();
+    cm_lost = '0;
+    if (repair != CENTERS'(1)) fail("lost return not marked for repair");
+    software(CENTERS'(1));
+    repeat (GUARD + 4) cycle();
+    if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended before the module was empty");
+    software('0);
+    repeat (3) cycle();
+    if (draining != CENTERS'(1) || cm_enable[0]) fail("repair cut short by a 0 request");
+    cm_empty = '1;
+    repeat (40) begin
+      if (resync_im[0]) cleared_im++;
+      if (resync_cm[0]) cleared_cm++;
+      cycle();
+    end
+    if (cleared_im != 1 || cleared_cm != 0) fail($sformatf("IM clears %0d, CM clears %0d before the OMs were empty", cleared_im, cleared_cm));
+    om_empty = '1;
+    repeat (40) begin
+      if (resync_cm[0]) cleared_cm++;
+      cycle();
+    end
+    if (cleared_cm != 1 || repair != '0) fail("CM counts not cleared once");
+    if (cm_enable != '1 || draining != '0) fail("module not back in service after the repair");
+
+    // a lost return on a module being drained, whose IM counts never reach zero
+    cm_idle = '0;
+    software(CENTERS'(2));
+    repeat (5) cycle();
+    cm_lost = CENTERS'(2);
+    cycle();
+    cm_lost = '0;
+    repeat (GUARD + 40) cycle();
+    if (fence_status != CENTERS'(2) || repair != '0) fail("drain did not complete through the repair");
+    software('0);
+    cm_idle = '1;
+    cycle();
 
     // random errors, requests and idle reports
     for (int step = 0; step < RANDOM_CYCLES; step++) begin
