@@ -697,19 +697,6 @@
           ));
   endtask
 
-  // the registers of one control double error, attributed to center module k
-  task automatic expect_fatal(int center, bit auto_fence, logic [31:0] fence_before,
-                              input string what);
-    logic [31:0] request;
-    expect_reg(REG_FATAL_STATUS, 32'h7, 32'h1, what);
-    expect_reg(REG_ERR_LOG, 32'hFFFF_FFFF, 32'h8000_0000 | (32'(CODE_CTL_DOUBLE) << 16), what);
-    expect_int(INT_FATAL, what);
-    apb_read(REG_FENCE_REQ, request);
-    check(request == (fence_before | (32'(auto_fence) << center)), $sformatf(
-          "%s: FENCE_REQ reads 0x%0h, 0x%0h before the error", what, request, fence_before));
-    expect_reg(REG_FENCE_AUTO, 32'hFFFF_FFFF, 32'(auto_fence) << center, what);
-  endtask
-
   task automatic fatal_prepare(bit auto_fence);
     apb_write(REG_CTRL, 32'(auto_fence));
     clear_errors();
@@ -717,13 +704,26 @@
     apb_write(REG_FENCE_AUTO, 32'hFFFF_FFFF);
   endtask
 
-  // the control error leaves a queue held for good, so the block is reset, and what it held is lost
-  task automatic fatal_reset(input string what);
-    flo_model_stop();
-    wait_cycles(400);
-    $display("%s: %0d cells owed at the reset", what, count(COUNT_PENDING, 0));
-    apply_reset(4);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+  // One control double error on a link into or out of center module k: the cell is dropped and
+  // counted once as a double error of its source port and class, its charges are reversed, and
+  // nothing is fenced, whatever CTRL.AUTO_FENCE holds. The same flow is served afterwards.
+  task automatic ctl_drop_case(int stage, int center, bit auto_fence, logic [31:0] fenced_before,
+                               input string what);
+    int src = rng.below(PORTS);
+    int dst = rng.below(PORTS);
+    int cls = rng.below(CLASSES);
+    fatal_prepare(auto_fence);
+    ctl_inject(stage, src, dst, cls, 2, center, what);
+    void'(flo_model_poison(ctl_hit_id, all_ports()));
+    wait_cycles(30);
+    expect_reg(REG_FATAL_STATUS, 32'h7, 32'h0, what);
+    ecc_expect_log(CODE_ECC_DOUBLE, src, cls, what);
+    expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, fenced_before, what);
+    expect_reg(REG_FENCE_AUTO, 32'hFFFF_FFFF, 32'h0, what);
+    expect_fence(center, 1'b0, 1'b0, what);
+    for (int k = 0; k < 8; k++) flo_model_inject(src, dst, cls);
+    $display("RESULT ecc_auto_fence center=%0d link=%s auto_fence=%0d dropped_no_fence", center,
+             stage == STAGE_OM ? "CM-OM" : "IM-CM", auto_fence);
     wait_cycles(200);
   endtask
 
@@ -733,73 +733,35 @@
     int center = rng.below(CENTERS);
     logic [31:0] others = ((32'h1 << CENTERS) - 1) & ~(32'h1 << center);
     int waited;
-    logic [31:0] draining;
-    string what;
     flo_ecc_init(CLASSES);
     flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
 
-    // link from CM k into an OM: k drains fully
-    what = $sformatf("control double error on a link from center module %0d, AUTO_FENCE 1", center);
-    fatal_prepare(1'b1);
-    ctl_inject(STAGE_OM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports()));
-    wait_cycles(30);
-    expect_fatal(center, 1'b1, 32'h0, what);
-    wait_fenced(center, waited);
-    expect_int(INT_FENCE_DONE, what);
-    apb_write(REG_FENCE_AUTO, 32'h1 << center);
-    expect_reg(REG_FENCE_AUTO, 32'hFFFF_FFFF, 32'h0, {what, ", after FENCE_AUTO was cleared"});
-    expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, 32'h1 << center, {
-               what, ", after FENCE_AUTO was cleared"});
-    $display("RESULT ecc_auto_fence center=%0d link=CM-OM auto_fence=1 fenced_after=%0d", center,
-             waited);
-    apb_write(REG_FENCE_REQ, 32'h0);
-    wait_cycles(200);
+    for (int auto_fence = 1; auto_fence >= 0; auto_fence--) begin
+      ctl_drop_case(STAGE_OM, center, 1'(auto_fence), 32'h0, $sformatf(
+                    "control double error on a link from center module %0d, AUTO_FENCE %0d",
+                    center,
+                    auto_fence
+                    ));
+      ctl_drop_case(STAGE_CM, center, 1'(auto_fence), 32'h0, $sformatf(
+                    "control double error on a link into center module %0d, AUTO_FENCE %0d",
+                    center,
+                    auto_fence
+                    ));
+    end
 
-    // the same with every other module fenced: the last module in service stays in service
-    what = $sformatf("control double error on a link from center module %0d, the last in service",
-                     center);
+    // the same with every other module fenced
     apb_write(REG_FENCE_REQ, others);
     for (int k = 0; k < CENTERS; k++) if (k != center) wait_fenced(k, waited);
-    fatal_prepare(1'b1);
-    ctl_inject(STAGE_OM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports()));
-    wait_cycles(30);
-    expect_fatal(center, 1'b0, others, what);
-    expect_fence(center, 1'b0, 1'b0, what);
-    $display("RESULT ecc_auto_fence center=%0d link=CM-OM last_in_service fence_req=0x%0h", center,
-             others);
+    ctl_drop_case(STAGE_OM, center, 1'b1, others, $sformatf(
+                  "control double error on a link from center module %0d, the last in service",
+                  center));
+    ctl_drop_case(STAGE_CM, center, 1'b1, others, $sformatf(
+                  "control double error on a link into center module %0d, the last in service",
+                  center));
     apb_write(REG_FENCE_REQ, 32'h0);
-    wait_cycles(200);
-
-    // link from an IM into CM k: the cell's queue stays pinned to k, so k never reports fenced
-    what = $sformatf("control double error on a link into center module %0d, AUTO_FENCE 1", center);
-    fatal_prepare(1'b1);
-    ctl_inject(STAGE_CM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports()));
-    wait_cycles(30);
-    expect_fatal(center, 1'b1, 32'h0, what);
-    wait_cycles(500);
-    expect_fence(center, 1'b0, 1'b1, {what, ", 500 cycles later"});
-    apb_read(REG_DRAINING, draining);
-    $display(
-        "RESULT ecc_auto_fence center=%0d link=IM-CM auto_fence=1 draining_500_cycles_later=0x%0h",
-        center, draining);
-    apb_write(REG_FENCE_REQ, 32'h0);
-    fatal_reset(what);
-
-    // and with AUTO_FENCE clear: only the status, the log and the interrupt
-    what = $sformatf("control double error on a link into center module %0d, AUTO_FENCE 0", center);
-    fatal_prepare(1'b0);
-    ctl_inject(STAGE_CM, rng.below(PORTS), rng.below(PORTS), rng.below(CLASSES), 2, center, what);
-    void'(flo_model_poison(ctl_hit_id, all_ports()));
-    wait_cycles(30);
-    expect_fatal(center, 1'b0, 32'h0, what);
-    expect_fence(center, 1'b0, 1'b0, what);
-    $display("RESULT ecc_auto_fence center=%0d link=IM-CM auto_fence=0", center);
-    fatal_reset(what);
 
     wait_cycles(cycles);
     drain_within(5000);
+    ecc_expect_idle_credits("control double errors on links");
   endtask
