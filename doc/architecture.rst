@@ -300,8 +300,28 @@ corrected and counted. A double error marks the cell poisoned and is counted
 where it is found. The poisoned cell keeps its place, credits and returns
 through the later stages, and the egress discards it without sending it, so
 credits never change for an error. A stage that reads a cell already marked
-poisoned does not count it again. A double error in arriving control words is
-fatal, because the cell can no longer be routed safely.
+poisoned does not count it again.
+
+A cell whose arriving control words have a double error cannot be routed, so
+the receiving CM or OM drops it and sends a drop notice back on the return
+network for the link it came in on. Links and return networks have fixed
+latencies, so the notice needs no payload: the sender finds the cell in a
+small log of its grants (``flo_im_drop``) or picks (``flo_cm_drop``), kept per
+link and indexed by the cycle, and feeds the logged charges back as returns.
+The reversal uses the cycle of the slot in which no return arrives on the
+lanes concerned, so it joins ``flo_im_credit``, ``flo_im_queue`` and the CM
+scheduler as ordinary returns. An IM that finds a double error in the control
+words read from its own bank leaves the link slot empty and marks the log
+entry, which is reversed at the same point. Credits therefore stay exact for
+every cell dropped for an error, and no fence or reset is needed.
+
+Returns and drop notices carry a SECDED code of their own on every lane. A
+lane with an uncorrectable error is lost, and the count it would have
+lowered is unknown. The loss puts its CM under repair. Once the CM has been
+drained past the guard interval and reports its banks and links empty, every
+IM clears its counts and pins toward it, and once the OMs report their banks
+of that CM empty, the CM's own OM counts are cleared. A fence request
+withdrawn during the repair takes effect after it.
 
 Fence and flush
 ---------------

@@ -371,3 +371,43 @@ now in the design or the reason for none, and the test or run that covers it.
      - no test. A top-level test at C(4,4,4) is to be written: the case
        above with a line-rate unicast flow to a port of the paused member's
        OM, against the same seed without pause
+   * - D1
+     - With ``AUTO_FENCE`` clear, a control double error on the link from
+       IM 0 to CM 3 drops a cell of location L, and IM 0 keeps its charge.
+       A later flow of IM 5 shares CM 3's link to OM 1, the hold rule holds
+       L until its count in CM 3 is zero, and the count never gets there.
+       The same with ``AUTO_FENCE`` set when CM 3 is the last module in
+       service, and for the whole drain otherwise.
+     - serious
+     - The receiving CM or OM drops the cell and sends a drop notice for
+       the link and slot on the return path. The sender logs the charges of
+       each grant or pick for six cycles and reverses exactly those of the
+       dropped cell, as a return would. Nothing is fenced.
+     - ``ecc_auto_fence``: control double errors on IM-to-CM and CM-to-OM
+       links, ``AUTO_FENCE`` set and clear and with the module last in
+       service, the queue of the lost cell served afterwards, credits exact
+       at the end (every module fences at once)
+   * - D2
+     - A 0 written to ``FENCE_REQ`` just before a CM under resynchronization
+       reports empty returns it to service, and a new grant's pin and count
+       are cleared with the wrong ones, so the next cell overtakes it
+       through another CM. A lost return on a CM that software is draining
+       never lets the drain complete.
+     - serious
+     - A lost return or drop notice puts its CM under repair. The repair
+       starts whatever ``FENCE_REQ`` holds once the guard interval has
+       passed with the enable low and the CM reports its banks and links
+       empty, clears the IMs' counts and pins and then the CM's OM counts,
+       and runs to its end. A 0 written meanwhile takes effect after it.
+     - ``fence`` unit test and the top-level lost-return tests (lane
+       double errors, ``FENCE_REQ`` written 0 during the repair, a lost
+       return on a draining CM), not yet in the suite
+   * - D4
+     - A double error in control information read from the IM's own bank
+       is fatal and needs a reset, against the rule that a double error
+       drops and counts the cell without desynchronizing credits.
+     - serious
+     - The IM leaves the link slot empty, marks the grant's log entry
+       dropped, reverses its charges as for a drop notice, frees the cell
+       and counts it once as a double error of its source port.
+     - a top-level test injecting that error, not yet in the suite

@@ -247,7 +247,8 @@ sent to it, cells already in it are delivered, and ``FENCE_STATUS[k]`` rises
 when it holds no cell, no cell is on its way to it and no credit return from it
 is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
 the request bit returns the center module to service at once, also while it
-is still draining. Traffic goes on through the other center modules with no
+is still draining, except while module k is under repair (see Lost returns
+below), when the 0 takes effect at the end of the repair. Traffic goes on through the other center modules with no
 loss, duplication or reordering. A request while a drain is under way for
 another module is independent of it. A module is in service while its
 ``FENCE_REQ`` bit is 0, and software must keep at least one module in service.
@@ -261,7 +262,8 @@ follow, and new traffic is dispatched to the other modules. Software returns
 the module to service by writing 0 to ``FENCE_REQ[k]`` as usual and clears
 ``FENCE_AUTO[k]`` by writing 1 to it. The rules are:
 
-* Only a module in service is fenced by hardware. An error attributed to a
+* Only a module in service is fenced by hardware, and only for a lost
+  return or drop notice or a counter out of range (see Errors). An error attributed to a
   module whose ``FENCE_REQ`` bit is already 1 changes neither register.
 * Hardware never fences the last module in service. When the attributed
   modules in one cycle include every module still in service, the
@@ -295,52 +297,80 @@ cell is dropped by the egress, and no credit changes. Every report counts:
 when several stages or copies report errors for one (source port, class) in
 the same cycle, the counter rises by the number of reports.
 
-A double-bit error in the control fields is fatal, and so is a control field
-arriving at a CM that decodes to a value out of range (a class of
+A double-bit error in the control fields of an arriving cell, or a control
+field arriving at a CM that decodes to a value out of range (a class of
 ``CLASSES`` or more, a unicast destination of ``PORTS`` or more, or a
-multicast cell with no member module). The receiving stage drops the cell
-without counting it in any counter, sets ``FATAL_STATUS.CTL_DOUBLE`` and
-``INT_RAW.FATAL`` and logs cause 6 in ``ERR_LOG``. ``FATAL_STATUS`` also latches an internal counter
-that would underflow or overflow (``COUNT_RANGE``, cause 7) and a push to a
-full tag FIFO (``TAG_OVERFLOW``, cause 8).
+multicast cell with no member module), loses only that cell. The receiving
+stage drops it and sends a drop notice back on the return path for the link
+and slot the cell came in. Links and return networks have fixed latencies, so
+the sender knows the cell by the slot alone. The sender keeps the charges of
+every grant (IM) or pick (CM) for as long as a notice can take to come back
+(six cycles), and a notice reverses exactly the charges of that cell as if it
+had been returned: its location count, the pool and class counts of its
+crosspoint bank, the summed location count, the queue's in-flight count and
+its pin. A multicast cell is reversed in every crosspoint bank or member port
+it was charged for. An IM that finds a double error in the control fields
+read from its own bank leaves that link slot empty, reverses the grant in the
+same way and frees the cell. Each such drop is counted once in ``ECC_DOUBLE``
+of the cell's source port and class, raises ``INT_RAW.ECC_DOUBLE`` and logs
+cause 5 in ``ERR_LOG`` with that port and class. Nothing is held or fenced,
+whatever ``CTRL.AUTO_FENCE`` holds, and the cell's queue is served again at
+once.
 
-A fatal error is attributed to center module k in three cases, and only
-these can start an automatic fence. Note that the cell is lost in every
-case, and that a reset is the only way to recover what is listed as lost.
+A double-bit error in the control fields written into the IM bank from the
+ingress is fatal (``FATAL_STATUS.CTL_DOUBLE``, cause 6). ``FATAL_STATUS``
+also latches an internal counter that would underflow or overflow
+(``COUNT_RANGE``, cause 7) and a push to a full tag FIFO (``TAG_OVERFLOW``,
+cause 8). These break a store's own structure, and a reset is the only
+recovery.
 
-=====================  ==========================  ==========================  ==========================
-Error                  Lost until reset            Drain of module k           Recovery
-=====================  ==========================  ==========================  ==========================
-control error at the   The cell is dropped at CM   Every other cell in k is    Reset the block.
-input of CM k, on the  k. The IM keeps the CM      delivered, and the other    Clearing ``FENCE_REQ[k]``
-link from IM b         credit it charged for the   queues pinned to k drain    returns k to service, but
-                       cell, and the cell's queue  and move to other modules.  the queue stays pinned to
-                       keeps one cell in flight,   The cell's own queue stays  k and a later fence of k
-                       so its pin to k is never    held in IM b. IM b never    never completes.
-                       released.                   reports k idle, so
-                                                   ``FENCE_STATUS[k]`` never
-                                                   rises and ``DRAINING[k]``
-                                                   stays 1.
-control error at the   The cell is dropped at OM   Module k drains fully and   Leave k fenced, or clear
-input of OM o, on the  o. CM k keeps the OM        ``FENCE_STATUS[k]`` rises.  ``FENCE_REQ[k]`` after
-link from CM k         credit it charged for the   Nothing stays held,         ``FENCE_STATUS[k]``. The
-                       cell's location. The IM's   because CM k returned the   location then has one cell
-                       credit and the pin were     IM's credit when it sent    less of room. Reset the
-                       released when CM k sent     the cell.                   block to restore it.
-                       the cell.
-counter of CM k out    A cell that finds its       As for the first row when   Reset the block.
-of range               crosspoint bank full is     a cell was dropped, so
-                       dropped at CM k. An OM      ``FENCE_STATUS[k]`` may
-                       credit count of CM k that   never rise. Otherwise k
-                       would pass 0 or its         drains fully.
-                       capacity holds at the
-                       limit.
-=====================  ==========================  ==========================  ==========================
+Lost returns
+~~~~~~~~~~~~
 
-Every other fatal error (a control error on reading the IM bank, and a
-counter out of range in an IM, a dispatcher or an OM) has no module to blame.
-It only sets ``FATAL_STATUS``, ``ERR_LOG`` and ``INT_RAW.FATAL``, and a reset
-is required to recover.
+Credit returns and drop notices carry a SECDED code on their lanes (see
+Credit returns under Internal interfaces). A single-bit error is corrected. A
+lane that arrives with an uncorrectable error is lost, and the count it would
+have lowered is unknown. The loss is blamed on center module k, the module
+the lane came from (CM to IM) or went to (OM to CM). It sets
+``FATAL_STATUS.CTL_DOUBLE`` and ``INT_RAW.FATAL`` and logs cause 6 in
+``ERR_LOG`` with k in the port field. Module k is then under repair. With
+``AUTO_FENCE`` set, hardware fences k under the rules above, and software
+otherwise writes 1 to ``FENCE_REQ[k]``.
+
+Once k has been draining for the guard interval (16 cycles) and reports its
+banks and its input and output links empty for 12 cycles in a row, every IM
+clears its counts and pins toward k. When every OM then reports its banks of
+k empty for 12 cycles, k's counts of those OM locations are cleared too. The
+repair then ends, and k goes to ``FENCE_STATUS`` or back to service as
+``FENCE_REQ[k]`` holds at that time. ``DRAINING[k]`` stays 1 during the
+repair whatever ``FENCE_REQ[k]`` holds, so a 0 written meanwhile takes effect
+afterwards. The repair waits while k holds cells for a paused pair, as a
+drain does. A lost return on a module already draining starts the same
+repair, and its drain then completes through the repair. If hardware spares k
+as the last module in service, k stays in service with counts that may be too
+high, until software fences another module and then k.
+
+==========================  =============================  ==============================  =====================
+Error                       Lost                           Held, and for how long          Software
+==========================  =============================  ==============================  =====================
+control error on a link     the cell only                  nothing                         nothing to do
+from IM b into CM k
+control error on a link     the cell only                  nothing                         nothing to do
+from CM k into OM o
+control error on reading    the cell only                  nothing                         nothing to do
+the bank of IM b
+lost return or drop notice  nothing more: counts toward k  k drains and stays out of       with ``AUTO_FENCE``
+from or to CM k             may stay too high until the    service until the repair ends,  clear, write 1 to
+                            repair                         while a pause holds k, as long  ``FENCE_REQ[k]``
+                                                           as the pause
+control fields of a cell    the cell, and the bank may     until reset                     reset the block
+written into an IM bank     stay inconsistent
+counter out of range, full  undefined                      until reset                     reset the block
+tag FIFO pushed
+==========================  =============================  ==============================  =====================
+
+A counter out of range in CM k is also blamed on k and can start an automatic
+fence, but it is not repaired.
 
 Reset
 -----
@@ -504,7 +534,13 @@ counter write and increment                 the counter is 0 afterwards
 ``INT_RAW`` clear and a new event           the bit stays set
 ``ERR_LOG`` write and a new error           the new error is captured
 fence request while a drain is under way    each module's drain is independent
-request cleared while draining              the module returns to service at once
+request cleared while draining              the module returns to service at once, or at the
+                                            end of a repair under way
+lost return and a drain of that module      the drain completes through the repair
+lost return on the last module in service   the module stays in service under repair
+control double error on a link and          the cell is dropped and reversed, nothing is
+``AUTO_FENCE`` set                          fenced
+drop notice and a return on one lane        the return is taken, the reversal one cycle later
 ``FENCE_REQ`` write and a hardware fence    the hardware set wins for its bit, the write sets the
                                             others
 ``FENCE_AUTO`` clear and a hardware fence   the bit stays set
@@ -587,6 +623,28 @@ CM j to IM b           ``DEST`` [5:0], ``MC`` [6],     CM output o, one per slot
                        [11:9]
 OM o to CM j           ``MC`` [0], ``CLASS`` [2:1]     OM port a, one per slot, entry a
 =====================  ==============================  ====================================
+
+Every return lane is coded. The sender builds a data word of the valid bit
+in bit 0 and the payload above it, and adds the 8 check bits of the (72,64)
+code of ``flo_secded_enc`` with the missing data bits taken as 0, above the
+data bits. A drop notice lane is the same with no payload.
+
+===================  ===========  ==========  ==========  ========
+Lane                 Valid        Payload     Check       Width
+===================  ===========  ==========  ==========  ========
+CM j to IM b return  [0]          [12:1]      [20:13]     21
+OM o to CM j return  [0]          [3:1]       [11:4]      12
+drop notice          [0]                      [8:1]       9
+===================  ===========  ==========  ==========  ========
+
+A drop notice is sent by CM j for the link from IM b one cycle after the
+cell's first beat arrived, and by OM o for the link from CM j in the same
+way. On the network a lane not addressed to a destination is all zeros, so
+a lane stands alone without its valid bit. The testbench can flip one or two
+bits of a lane at these wires of ``flo_top``: ``im_ret_lane`` (IM b, entry
+``j*MODULES + o``), ``cm_oret_lane`` (CM j, entry ``o*MOD_PORTS + a``),
+``im_drop_lane`` (IM b, entry ``j*MODULES + b``) and ``cm_odrop_lane`` (CM j,
+entry ``o*CENTERS + j``), each ``LANE_*_W`` bits wide per entry.
 
 ``flo_credit`` delivers every return ``RET_LAT`` (2) cycles after it is
 issued. Its output to destination b holds one entry per (source, entry), so

@@ -37,11 +37,14 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
   first) with a pin table and exact per-location credit counters.
 - Class 0 at strict priority in every stage, DWRR among the other classes at
   the egress, per-(port, class) pause.
-- (72,64) SECDED on every data word and on the control words beside each
-  cell. Poisoned cells are dropped at the egress with their credits intact,
-  and every single and double error report is counted.
-- Center-module fence, automatic fence of a center module after a fatal
-  error attributed to it (`CTRL.AUTO_FENCE`), port flush, multicast group
+- (72,64) SECDED on every data word, on the control words beside each
+  cell and on every credit return and drop notice. Poisoned cells are dropped
+  at the egress with their credits intact, a cell whose control words are
+  uncorrectable is dropped with its charges reversed exactly, a lost return
+  is repaired at the end of a fence, and every single and double error
+  report in the cells is counted.
+- Center-module fence, automatic fence of a center module blamed for a lost
+  return or a counter out of range (`CTRL.AUTO_FENCE`), port flush, multicast group
   table with hitless commit, per-(port, class) counters and latency
   histograms, APB4 registers and a C register header (`sw/flo_regs.h`).
 
@@ -128,7 +131,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
-| control double error on a link of a center module, `AUTO_FENCE` set and clear | fenced or only reported, as specified | | `make test` (`ecc_auto_fence`) |
+| control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards | | `make test` (`ecc_auto_fence`), not yet run on this RTL |
 
 ### Checks
 
@@ -277,6 +280,9 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Issue | Reason or figure |
 |---|---|
 | Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 16 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
+| The hold rule does not yet spare locations toward a center module under repair | After a lost return, `flo_fence` marks the module under repair (`repair`), but the dispatcher does not read it, so a location whose count toward that module is too high can be held until the repair clears it, that is until the module is drained and fenced. With `AUTO_FENCE` clear and no fence written by software, it stays held. |
+| Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
+| Lost returns and control double errors in the IM bank have no top-level test yet | The repair runs in the `fence` unit test only. Injection points are given in `doc/interface.rst`. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
