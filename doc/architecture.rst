@@ -321,7 +321,10 @@ lowered is unknown. The loss puts its CM under repair. Once the CM has been
 drained past the guard interval and reports its banks and links empty, every
 IM clears its counts and pins toward it, and once the OMs report their banks
 of that CM empty, the CM's own OM counts are cleared. A fence request
-withdrawn during the repair takes effect after it.
+withdrawn during the repair takes effect after it. While a CM is under
+repair, the hold rule ignores every queue pinned to it (``repair`` into
+``flo_im_queue``), because its in-flight count may stay too high and the hold
+would then last until the counts are cleared.
 
 Fence and flush
 ---------------

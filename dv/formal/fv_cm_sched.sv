@@ -71,6 +71,7 @@ module fv_cm_sched #(
       .s_ret_payload(ret_payload),
       .loc_cap      (loc_cap),
       .class_cap    (class_cap),
+      .resync       (1'b0),
       .pick_vld     (pick_vld),
       .pick_bank    (pick_bank),
       .pick_loc     (pick_loc),

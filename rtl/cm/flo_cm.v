@@ -79,37 +79,37 @@ module flo_cm (
   output wire idle;
   output wire fatal_range;
 
-  reg                                phase_reg;
-  reg                                idle_reg;
-  reg                                fatal_range_reg;
+  reg                                   phase_reg;
+  reg                                   idle_reg;
+  reg                                   fatal_range_reg;
 
-  wire                               read_cycle = phase_reg == PHASE_READ;
+  wire                                  read_cycle = phase_reg == PHASE_READ;
 
   // arrivals, per input link b
-  wire [        MODULES*MODULES-1:0] wr_banks;
-  wire [          MODULES*LOC_W-1:0] wr_loc;
-  wire [                MODULES-1:0] in_drop;
-  wire [           MODULES*IN_W-1:0] wr_src_in;
-  wire [          MODULES*PORTS-1:0] wr_map;
-  wire [         MODULES*BANK_W-1:0] wr_data;
+  wire [           MODULES*MODULES-1:0] wr_banks;
+  wire [             MODULES*LOC_W-1:0] wr_loc;
+  wire [                   MODULES-1:0] in_drop;
+  wire [              MODULES*IN_W-1:0] wr_src_in;
+  wire [             MODULES*PORTS-1:0] wr_map;
+  wire [            MODULES*BANK_W-1:0] wr_data;
 
   // banks, index o*MODULES+b so that one output sees a contiguous slice
-  wire [             BANKS*LOCS-1:0] nonempty;
-  wire [BANKS*CLASSES*MOD_PORTS-1:0] mc_head_map;
-  wire [             BANKS*IN_W-1:0] rd_src_in;
-  wire [        BANKS*MOD_PORTS-1:0] rd_map;
-  wire [           BANKS*BANK_W-1:0] rd_data;
-  wire [                  BANKS-1:0] overflow;
+  wire [                BANKS*LOCS-1:0] nonempty;
+  wire [   BANKS*CLASSES*MOD_PORTS-1:0] mc_head_map;
+  wire [                BANKS*IN_W-1:0] rd_src_in;
+  wire [           BANKS*MOD_PORTS-1:0] rd_map;
+  wire [              BANKS*BANK_W-1:0] rd_data;
+  wire [                     BANKS-1:0] overflow;
 
   // schedulers, per output o
-  wire [                MODULES-1:0] pick_vld;
-  wire [          MODULES*MOD_W-1:0] pick_bank;
-  wire [          MODULES*LOC_W-1:0] pick_loc;
-  wire [         MODULES*SLOT_W-1:0] pick_slot;
-  wire [        MODULES*CLASS_W-1:0] pick_class;
-  wire [                MODULES-1:0] sched_range;
-  wire [      MODULES*MOD_PORTS-1:0] pick_members;
-  wire [      MODULES*MOD_PORTS-1:0] ret_vld;
+  wire [                   MODULES-1:0] pick_vld;
+  wire [             MODULES*MOD_W-1:0] pick_bank;
+  wire [             MODULES*LOC_W-1:0] pick_loc;
+  wire [            MODULES*SLOT_W-1:0] pick_slot;
+  wire [           MODULES*CLASS_W-1:0] pick_class;
+  wire [                   MODULES-1:0] sched_range;
+  wire [         MODULES*MOD_PORTS-1:0] pick_members;
+  wire [         MODULES*MOD_PORTS-1:0] ret_vld;
   wire [MODULES*MOD_PORTS*RET_OC_W-1:0] ret_payload;
 
   always @(posedge clk) begin

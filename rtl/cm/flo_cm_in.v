@@ -121,12 +121,12 @@ module flo_cm_in (
 
   always @(posedge clk) begin
     if (rst) begin
-      open_reg  <= 1'b0;
-      sbe_reg   <= 1'b0;
+      open_reg <= 1'b0;
+      sbe_reg  <= 1'b0;
       drop_reg <= 1'b0;
     end else begin
-      open_reg  <= first_beat;
-      sbe_reg   <= first_beat && !ctl_bad && map_single;
+      open_reg <= first_beat;
+      sbe_reg  <= first_beat && !ctl_bad && map_single;
       drop_reg <= first_beat && ctl_bad;
     end
   end

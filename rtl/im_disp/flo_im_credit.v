@@ -73,7 +73,7 @@ module flo_im_credit #(
     for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
       wire [LOAD_W-1:0] charge_copies;
       wire [LOAD_W-1:0] return_copies;
-      reg  [LOAD_W-1:0] load_reg;
+      reg [LOAD_W-1:0] load_reg;
 
       // room flags of this center module, gathered before they join the others
       wire [CLASSES*PORTS-1:0] room1_uc;
@@ -214,8 +214,13 @@ module flo_im_credit #(
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
           else
-            total_reg <= total_reg + count_centers(plus_bits) - count_centers(minus_bits)
-                - sum_held(held_cells);
+            total_reg <= total_reg + count_centers(
+                plus_bits
+            ) - count_centers(
+                minus_bits
+            ) - sum_held(
+                held_cells
+            );
         end
 
         assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;

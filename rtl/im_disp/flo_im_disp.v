@@ -22,6 +22,7 @@ module flo_im_disp #(
     input  wire [                                          CLASSES*9-1:0] cm_class_cap,
     input  wire [                                            CENTERS-1:0] cm_enable,
     input  wire [                                            CENTERS-1:0] resync,
+    input  wire [                                            CENTERS-1:0] repair,
     output wire [                                            CENTERS-1:0] cm_idle,
     output reg                                                            fatal
 );
@@ -103,6 +104,7 @@ module flo_im_disp #(
       .ret_vld    (ret_vld),
       .ret_payload(ret_payload),
       .resync     (resync),
+      .repair     (repair),
       .q_nonempty (q_nonempty),
       .q_two      (q_two),
       .q_free     (q_free),

@@ -17,6 +17,7 @@ module flo_im_queue #(
     input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
     input  wire [                                   CENTERS*MODULES*12-1:0] ret_payload,
     input  wire [                                              CENTERS-1:0] resync,
+    input  wire [                                              CENTERS-1:0] repair,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_nonempty,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_two,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
@@ -155,7 +156,8 @@ module flo_im_queue #(
         wire [INFLIGHT_W-1:0] returned;
         wire enq = enq_vld[a] && eq == q;
         wire take = take_vld[a] && tq == q;
-        wire hold = hold_vld[a] && hq == q;
+        wire spared;
+        wire hold = hold_vld[a] && hq == q && !spared;
 
         if (MC) begin : g_mc_ret
           assign returned = mc_ret[(a*CLASSES+CLS)*INFLIGHT_W+:INFLIGHT_W];
@@ -173,6 +175,10 @@ module flo_im_queue #(
             || (inflight_reg + (take ? copies : {INFLIGHT_W{1'b0}}) < returned)
             || (take && inflight_reg != 0 && pin_reg != tl);
 
+        // The count toward a module under repair may stay too high, so a
+        // queue pinned to it is never held and waits for no return.
+        assign spared = repair[pin_reg];
+
         always @(posedge clk) begin
           if (rst) begin
             count_reg <= {COUNT_W{1'b0}};
@@ -182,11 +188,12 @@ module flo_im_queue #(
             avoid_reg <= 1'b0;
           end else begin
             count_reg <= count_next;
-            // resynchronization of the pinned center module
-            if (resync[pin_reg]) inflight_reg <= {INFLIGHT_W{1'b0}};
+            // Resynchronization of the pinned module. A free queue keeps its old
+            // pin and may be granted to another module in the same cycle.
+            if (resync[pin_reg] && inflight_reg != 0) inflight_reg <= {INFLIGHT_W{1'b0}};
             else inflight_reg <= inflight_next;
             if (take) pin_reg <= tl;
-            held_reg <= (held_reg || hold) && inflight_next != 0 && !resync[pin_reg];
+            held_reg <= (held_reg || hold) && inflight_next != 0 && !resync[pin_reg] && !spared;
             // a grant read ahead before the hold may still use the old
             // module, so only a move clears the mark
             if (take && tl != pin_reg) avoid_reg <= 1'b0;

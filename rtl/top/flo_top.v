@@ -68,123 +68,123 @@ module flo_top #(
   localparam ECC_SOURCES = ECC_OM_LINK + MODULES * CENTERS;
 
   // registers
-  wire [                             CAP_W-1:0] im_loc_cap;
-  wire [                     CLASSES*CAP_W-1:0] im_class_cap;
-  wire [                             CAP_W-1:0] cm_loc_cap;
-  wire [                     CLASSES*CAP_W-1:0] cm_class_cap;
-  wire [                             CAP_W-1:0] om_loc_cap;
-  wire [                     CLASSES*CAP_W-1:0] om_class_cap;
-  wire [                 CLASSES*QUANTUM_W-1:0] quantum;
-  wire [                           CENTERS-1:0] fence_req;
-  wire [                           CENTERS-1:0] fence_status;
-  wire [                           CENTERS-1:0] draining;
-  wire [                           CENTERS-1:0] cm_enable;
-  wire [                   MODULES*CENTERS-1:0] cm_idle;
-  wire [                             PORTS-1:0] flush_req;
-  wire [                             PORTS-1:0] flush_empty;
-  wire                                          commit_vld;
-  wire [                           GROUP_W-1:0] commit_index;
-  wire [                             PORTS-1:0] commit_map;
-  wire                                          commit_invalidate;
-  wire                                          auto_fence;
-  wire [                           CENTERS-1:0] fence_auto;
-  wire [                           CENTERS-1:0] cm_fatal;
-  wire [                   MODULES*CENTERS-1:0] om_fatal_link;
-  wire                                          stats_rd_en;
-  wire                                          stats_wr_en;
-  wire [                                  11:0] stats_addr;
-  wire [                       ERR_SOURCES-1:0] err_vld;
-  wire [           ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
-  wire [            ERR_SOURCES*ERR_PORT_W-1:0] err_port;
-  wire [           ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
-  wire [                           MODULES-1:0] im_fatal_ctl;
-  wire [                           MODULES-1:0] im_fatal_range;
-  wire [                           MODULES-1:0] disp_fatal_range;
-  wire [                           CENTERS-1:0] cm_lost;
-  wire [                           CENTERS-1:0] cm_empty;
-  wire [                           CENTERS-1:0] om_empty;
-  wire [                           CENTERS-1:0] resync_im;
-  wire [                           CENTERS-1:0] resync_cm;
-  wire [                           CENTERS-1:0] repair;
-  wire [                   MODULES*CENTERS-1:0] im_lost;
-  wire [                           CENTERS-1:0] cm_side_lost;
-  wire [                   MODULES*CENTERS-1:0] om_link_empty;
-  wire [                           CENTERS-1:0] cm_fatal_range;
-  wire [                           MODULES-1:0] om_fatal_ctl;
-  wire [                           MODULES-1:0] om_fatal_range;
-  wire [                           MODULES-1:0] om_fatal_tag;
-  wire [                           FATAL_W-1:0] fatal;
+  wire [                              CAP_W-1:0] im_loc_cap;
+  wire [                      CLASSES*CAP_W-1:0] im_class_cap;
+  wire [                              CAP_W-1:0] cm_loc_cap;
+  wire [                      CLASSES*CAP_W-1:0] cm_class_cap;
+  wire [                              CAP_W-1:0] om_loc_cap;
+  wire [                      CLASSES*CAP_W-1:0] om_class_cap;
+  wire [                  CLASSES*QUANTUM_W-1:0] quantum;
+  wire [                            CENTERS-1:0] fence_req;
+  wire [                            CENTERS-1:0] fence_status;
+  wire [                            CENTERS-1:0] draining;
+  wire [                            CENTERS-1:0] cm_enable;
+  wire [                    MODULES*CENTERS-1:0] cm_idle;
+  wire [                              PORTS-1:0] flush_req;
+  wire [                              PORTS-1:0] flush_empty;
+  wire                                           commit_vld;
+  wire [                            GROUP_W-1:0] commit_index;
+  wire [                              PORTS-1:0] commit_map;
+  wire                                           commit_invalidate;
+  wire                                           auto_fence;
+  wire [                            CENTERS-1:0] fence_auto;
+  wire [                            CENTERS-1:0] cm_fatal;
+  wire [                    MODULES*CENTERS-1:0] om_fatal_link;
+  wire                                           stats_rd_en;
+  wire                                           stats_wr_en;
+  wire [                                   11:0] stats_addr;
+  wire [                        ERR_SOURCES-1:0] err_vld;
+  wire [            ERR_SOURCES*ERR_CAUSE_W-1:0] err_cause;
+  wire [             ERR_SOURCES*ERR_PORT_W-1:0] err_port;
+  wire [            ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
+  wire [                            MODULES-1:0] im_fatal_ctl;
+  wire [                            MODULES-1:0] im_fatal_range;
+  wire [                            MODULES-1:0] disp_fatal_range;
+  wire [                            CENTERS-1:0] cm_lost;
+  wire [                            CENTERS-1:0] cm_empty;
+  wire [                            CENTERS-1:0] om_empty;
+  wire [                            CENTERS-1:0] resync_im;
+  wire [                            CENTERS-1:0] resync_cm;
+  wire [                            CENTERS-1:0] repair;
+  wire [                    MODULES*CENTERS-1:0] im_lost;
+  wire [                            CENTERS-1:0] cm_side_lost;
+  wire [                    MODULES*CENTERS-1:0] om_link_empty;
+  wire [                            CENTERS-1:0] cm_fatal_range;
+  wire [                            MODULES-1:0] om_fatal_ctl;
+  wire [                            MODULES-1:0] om_fatal_range;
+  wire [                            MODULES-1:0] om_fatal_tag;
+  wire [                            FATAL_W-1:0] fatal;
 
   // statistics events, per global port
-  wire [                             PORTS-1:0] in_hdr_err;
-  wire [                             PORTS-1:0] in_frm_err;
-  wire [                             PORTS-1:0] in_room_drop;
-  wire [                             PORTS-1:0] in_cell;
-  wire [                     PORTS*CLASS_W-1:0] in_class;
-  wire [                             PORTS-1:0] out_cell;
-  wire [                     PORTS*CLASS_W-1:0] out_class;
-  wire [                     PORTS*STAMP_W-1:0] out_latency;
-  wire [                             PORTS-1:0] out_poison;
-  wire [                     PORTS*CLASS_W-1:0] out_poison_class;
-  wire [                             PORTS-1:0] out_flush;
-  wire [                     PORTS*CLASS_W-1:0] out_flush_class;
-  wire [                             PORTS-1:0] bank_ecc_single;
-  wire [                             PORTS-1:0] bank_ecc_double;
-  wire [                     PORTS*CLASS_W-1:0] bank_ecc_class;
-  wire [                       ECC_SOURCES-1:0] report_single;
-  wire [                ECC_DOUBLE_SOURCES-1:0] report_double;
-  wire [                ECC_SOURCES*PORT_W-1:0] report_port;
-  wire [               ECC_SOURCES*CLASS_W-1:0] report_class;
-  wire [                                  31:0] stats_rd_data;
+  wire [                              PORTS-1:0] in_hdr_err;
+  wire [                              PORTS-1:0] in_frm_err;
+  wire [                              PORTS-1:0] in_room_drop;
+  wire [                              PORTS-1:0] in_cell;
+  wire [                      PORTS*CLASS_W-1:0] in_class;
+  wire [                              PORTS-1:0] out_cell;
+  wire [                      PORTS*CLASS_W-1:0] out_class;
+  wire [                      PORTS*STAMP_W-1:0] out_latency;
+  wire [                              PORTS-1:0] out_poison;
+  wire [                      PORTS*CLASS_W-1:0] out_poison_class;
+  wire [                              PORTS-1:0] out_flush;
+  wire [                      PORTS*CLASS_W-1:0] out_flush_class;
+  wire [                              PORTS-1:0] bank_ecc_single;
+  wire [                              PORTS-1:0] bank_ecc_double;
+  wire [                      PORTS*CLASS_W-1:0] bank_ecc_class;
+  wire [                        ECC_SOURCES-1:0] report_single;
+  wire [                 ECC_DOUBLE_SOURCES-1:0] report_double;
+  wire [                 ECC_SOURCES*PORT_W-1:0] report_port;
+  wire [                ECC_SOURCES*CLASS_W-1:0] report_class;
+  wire [                                   31:0] stats_rd_data;
 
   // input side links, index b*CENTERS + j
-  wire [                   MODULES*CENTERS-1:0] im_link_vld;
-  wire [                   MODULES*CENTERS-1:0] im_link_sop;
-  wire [         MODULES*CENTERS*LINK_BITS-1:0] im_link_data;
-  wire [     MODULES*CENTERS*CTL_CODE_BITS-1:0] im_link_ctl;
+  wire [                    MODULES*CENTERS-1:0] im_link_vld;
+  wire [                    MODULES*CENTERS-1:0] im_link_sop;
+  wire [          MODULES*CENTERS*LINK_BITS-1:0] im_link_data;
+  wire [      MODULES*CENTERS*CTL_CODE_BITS-1:0] im_link_ctl;
 
   // center side links, index j*MODULES + b (in) and j*MODULES + o (out)
-  wire [                   CENTERS*MODULES-1:0] cm_in_vld;
-  wire [                   CENTERS*MODULES-1:0] cm_in_sop;
-  wire [         CENTERS*MODULES*LINK_BITS-1:0] cm_in_data;
-  wire [     CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_in_ctl;
-  wire [                   CENTERS*MODULES-1:0] cm_out_vld;
-  wire [                   CENTERS*MODULES-1:0] cm_out_sop;
-  wire [         CENTERS*MODULES*LINK_BITS-1:0] cm_out_data;
-  wire [     CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_out_ctl;
+  wire [                    CENTERS*MODULES-1:0] cm_in_vld;
+  wire [                    CENTERS*MODULES-1:0] cm_in_sop;
+  wire [          CENTERS*MODULES*LINK_BITS-1:0] cm_in_data;
+  wire [      CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_in_ctl;
+  wire [                    CENTERS*MODULES-1:0] cm_out_vld;
+  wire [                    CENTERS*MODULES-1:0] cm_out_sop;
+  wire [          CENTERS*MODULES*LINK_BITS-1:0] cm_out_data;
+  wire [      CENTERS*MODULES*CTL_CODE_BITS-1:0] cm_out_ctl;
 
   // output side links, index o*CENTERS + j
-  wire [                   MODULES*CENTERS-1:0] om_in_vld;
-  wire [                   MODULES*CENTERS-1:0] om_in_sop;
-  wire [         MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
-  wire [     MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
+  wire [                    MODULES*CENTERS-1:0] om_in_vld;
+  wire [                    MODULES*CENTERS-1:0] om_in_sop;
+  wire [          MODULES*CENTERS*LINK_BITS-1:0] om_in_data;
+  wire [      MODULES*CENTERS*CTL_CODE_BITS-1:0] om_in_ctl;
 
   // Return networks. Every lane is coded: bit 0 valid, the payload above it,
   // the check bits on top (LANE_*_W in flo_defs.vh). A lane not addressed to a
   // destination reads zero.
-  wire [         CENTERS*MODULES*LANE_CI_W-1:0] cm_ret_lane;
-  wire [ MODULES*CENTERS*MODULES*LANE_CI_W-1:0] im_ret_lane;
-  wire [          PORTS*LANE_OC_W-1:0] om_ret_lane;
+  wire [          CENTERS*MODULES*LANE_CI_W-1:0] cm_ret_lane;
+  wire [  MODULES*CENTERS*MODULES*LANE_CI_W-1:0] im_ret_lane;
+  wire [                    PORTS*LANE_OC_W-1:0] om_ret_lane;
   wire [CENTERS*MODULES*MOD_PORTS*LANE_OC_W-1:0] cm_oret_lane;
-  wire [                   CENTERS*MODULES-1:0] cm_drop_link;
-  wire [       CENTERS*MODULES*LANE_DROP_W-1:0] cm_drop_lane;
-  wire [       CENTERS*MODULES*MOD_W-1:0] cm_drop_dst;
+  wire [                    CENTERS*MODULES-1:0] cm_drop_link;
+  wire [        CENTERS*MODULES*LANE_DROP_W-1:0] cm_drop_lane;
+  wire [              CENTERS*MODULES*MOD_W-1:0] cm_drop_dst;
   wire [MODULES*CENTERS*MODULES*LANE_DROP_W-1:0] im_drop_lane;
-  wire [       MODULES*CENTERS*LANE_DROP_W-1:0] om_drop_lane;
-  wire [          MODULES*CENTERS*CM_W-1:0] om_drop_dst;
+  wire [        MODULES*CENTERS*LANE_DROP_W-1:0] om_drop_lane;
+  wire [               MODULES*CENTERS*CM_W-1:0] om_drop_dst;
   wire [CENTERS*MODULES*CENTERS*LANE_DROP_W-1:0] cm_odrop_lane;
-  wire [           MODULES*CENTERS*MODULES-1:0] im_ret_unused;
-  wire [         CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_unused;
-  wire [           MODULES*CENTERS*MODULES-1:0] im_drop_unused;
-  wire [           CENTERS*MODULES*CENTERS-1:0] cm_odrop_unused;
+  wire [            MODULES*CENTERS*MODULES-1:0] im_ret_unused;
+  wire [          CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_unused;
+  wire [            MODULES*CENTERS*MODULES-1:0] im_drop_unused;
+  wire [            CENTERS*MODULES*CENTERS-1:0] cm_odrop_unused;
 
   // returns
-  wire [                   CENTERS*MODULES-1:0] cm_ret_vld;
-  wire [             CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
-  wire [          CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
-  wire [                             PORTS-1:0] om_ret_vld;
-  wire [                        PORTS*CM_W-1:0] om_ret_dst;
-  wire [                    PORTS*RET_OC_W-1:0] om_ret_payload;
+  wire [                    CENTERS*MODULES-1:0] cm_ret_vld;
+  wire [              CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
+  wire [           CENTERS*MODULES*RET_CI_W-1:0] cm_ret_payload;
+  wire [                              PORTS-1:0] om_ret_vld;
+  wire [                         PORTS*CM_W-1:0] om_ret_dst;
+  wire [                     PORTS*RET_OC_W-1:0] om_ret_payload;
 
   // link transpose
   genvar side_a;
@@ -344,6 +344,7 @@ module flo_top #(
           .cm_class_cap(cm_class_cap),
           .cm_enable   (cm_enable),
           .resync      (resync_im),
+          .repair      (repair),
           .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
           .fatal       (disp_fatal_range[im])
       );
@@ -450,21 +451,21 @@ module flo_top #(
   genvar cm;
   generate
     for (cm = 0; cm < CENTERS; cm = cm + 1) begin : g_cm
-      wire [        MODULES-1:0] ecc_sbe_vld;
-      wire [        MODULES-1:0] ecc_dbe_vld;
-      wire [ MODULES*PORT_W-1:0] ecc_port;
-      wire [MODULES*CLASS_W-1:0] ecc_class;
-      wire [        MODULES-1:0] ctl_sbe_vld;
-      wire [ MODULES*PORT_W-1:0] ctl_sbe_port;
-      wire [MODULES*CLASS_W-1:0] ctl_sbe_class;
-      wire [        MODULES-1:0] notice;
-      wire [        MODULES-1:0] notice_lost;
-      wire [MODULES*MOD_PORTS-1:0] oret_vld;
+      wire [                   MODULES-1:0] ecc_sbe_vld;
+      wire [                   MODULES-1:0] ecc_dbe_vld;
+      wire [            MODULES*PORT_W-1:0] ecc_port;
+      wire [           MODULES*CLASS_W-1:0] ecc_class;
+      wire [                   MODULES-1:0] ctl_sbe_vld;
+      wire [            MODULES*PORT_W-1:0] ctl_sbe_port;
+      wire [           MODULES*CLASS_W-1:0] ctl_sbe_class;
+      wire [                   MODULES-1:0] notice;
+      wire [                   MODULES-1:0] notice_lost;
+      wire [         MODULES*MOD_PORTS-1:0] oret_vld;
       wire [MODULES*MOD_PORTS*RET_OC_W-1:0] oret_payload;
-      wire [MODULES*MOD_PORTS-1:0] oret_lost;
-      wire [        MODULES-1:0] drop_vld;
-      wire [ MODULES*PORT_W-1:0] drop_port;
-      wire [MODULES*CLASS_W-1:0] drop_class;
+      wire [         MODULES*MOD_PORTS-1:0] oret_lost;
+      wire [                   MODULES-1:0] drop_vld;
+      wire [            MODULES*PORT_W-1:0] drop_port;
+      wire [           MODULES*CLASS_W-1:0] drop_class;
 
       // returns and drop notices from the output modules
       genvar ret_lane;
@@ -1072,8 +1073,7 @@ module flo_top #(
     cm_odrop_unused,
     im_drop_lane,
     cm_odrop_lane,
-    om_fatal_ctl,
-    repair
+    om_fatal_ctl
   };
 
 endmodule

@@ -52,6 +52,8 @@ module tb_flo_im_disp;
       .cm_loc_cap  (cm_loc_cap),
       .cm_class_cap(cm_class_cap),
       .cm_enable   (cm_enable),
+      .resync      ({CENTERS{1'b0}}),
+      .repair      ({CENTERS{1'b0}}),
       .cm_idle     (cm_idle),
       .fatal       (fatal)
   );

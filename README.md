@@ -280,7 +280,6 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Issue | Reason or figure |
 |---|---|
 | Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 16 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
-| The hold rule does not yet spare locations toward a center module under repair | After a lost return, `flo_fence` marks the module under repair (`repair`), but the dispatcher does not read it, so a location whose count toward that module is too high can be held until the repair clears it, that is until the module is drained and fenced. With `AUTO_FENCE` clear and no fence written by software, it stays held. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | Lost returns and control double errors in the IM bank have no top-level test yet | The repair runs in the `fence` unit test only. Injection points are given in `doc/interface.rst`. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
