@@ -56,8 +56,13 @@ module flo_cm_sched_inv #(
           automatic logic back = flo_cm_sched.s_ret_vld[k]
               && flo_cm_sched.s_ret_payload[k*RET_OC_W+RET_OC_CLASS_LSB+:CLASS_W] == p;
           automatic logic back_mc = flo_cm_sched.s_ret_payload[k*RET_OC_W+RET_OC_MC_BIT];
-          uc_cells[l] <= uc_cells[l] + uc_pending[l] - (back && !back_mc);
-          mc_cells[l] <= mc_cells[l] + mc_pending[l] - (back && back_mc);
+          if (flo_cm_sched.resync) begin
+            uc_cells[l] <= 0;
+            mc_cells[l] <= 0;
+          end else begin
+            uc_cells[l] <= uc_cells[l] + uc_pending[l] - (back && !back_mc);
+            mc_cells[l] <= mc_cells[l] + mc_pending[l] - (back && back_mc);
+          end
         end
       end
       if (flo_cm_sched.loc_limit > loc_cap_max) loc_cap_max <= flo_cm_sched.loc_limit;

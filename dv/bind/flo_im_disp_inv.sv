@@ -80,6 +80,16 @@ module flo_im_disp_inv #(
         end
       end
 
+      // a resynchronization clears every count toward its module
+      for (int j = 0; j < CENTERS; j++) begin
+        if (flo_im_disp.resync[j]) begin
+          foreach (locations[j, o, l]) locations[j][o][l] = 0;
+          foreach (cells[a, q]) begin
+            if (where[a][q] == j) cells[a][q] = 0;
+          end
+        end
+      end
+
       queue_cells <= cells;
       queue_cm <= where;
       location_cells <= locations;

@@ -13,3 +13,5 @@ dv/bind/flo_im_disp_inv.sv
 dv/bind/flo_cm_bank_inv.sv
 dv/bind/flo_im_store_inv.sv
 dv/bind/flo_om_bank_inv.sv
+dv/bind/flo_im_drop_chk.sv
+dv/bind/flo_cm_drop_chk.sv
