@@ -83,7 +83,9 @@ module flo_im_disp_inv #(
       // a resynchronization clears every count toward its module
       for (int j = 0; j < CENTERS; j++) begin
         if (flo_im_disp.resync[j]) begin
-          foreach (locations[j, o, l]) locations[j][o][l] = 0;
+          for (int o = 0; o < MODULES; o++) begin
+            for (int l = 0; l < BANK_LOCS; l++) locations[j][o][l] = 0;
+          end
           foreach (cells[a, q]) begin
             if (where[a][q] == j) cells[a][q] = 0;
           end
