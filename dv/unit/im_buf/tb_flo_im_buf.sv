@@ -79,6 +79,7 @@ module tb_flo_im_buf;
   wire [MOD_PORTS-1:0] ecc_dbe_vld;
   wire [MOD_PORTS*PORT_W-1:0] ecc_port;
   wire [MOD_PORTS*CLASS_W-1:0] ecc_class;
+  wire [CENTERS-1:0] drop_link;
   wire fatal_ctl;
   wire fatal_range;
 
@@ -118,6 +119,7 @@ module tb_flo_im_buf;
       .ecc_dbe_vld(ecc_dbe_vld),
       .ecc_port   (ecc_port),
       .ecc_class  (ecc_class),
+      .drop_link  (drop_link),
       .fatal_ctl  (fatal_ctl),
       .fatal_range(fatal_range)
   );
@@ -213,6 +215,7 @@ module tb_flo_im_buf;
   int unsigned last_taken_queue[MOD_PORTS];
 
   expect_t link_exp[CENTERS][$];
+  int unsigned drop_exp[CENTERS][$];
   int unsigned link_second[CENTERS];
   bit link_second_vld[CENTERS];
   expect_t event_exp[MOD_PORTS][$];
@@ -383,6 +386,7 @@ module tb_flo_im_buf;
     end
     for (int j = 0; j < CENTERS; j++) begin
       link_exp[j].delete();
+      drop_exp[j].delete();
       link_second_vld[j] = 0;
     end
     fatal_exp.delete();
@@ -459,7 +463,7 @@ module tb_flo_im_buf;
           cell_t c;
           c   = cells[event_exp[a].pop_front().id];
           sbe = c.data_single || c.ctl_single;
-          dbe = c.data_double && !c.fields[CTL_POISON_BIT];
+          dbe = (c.data_double && !c.fields[CTL_POISON_BIT]) || c.ctl_double;
           if ((sbe || dbe) && ecc_class[a*CLASS_W+:CLASS_W] != CLASS_W'(class_of(c.queue))) begin
             fail($sformatf("bank %0d ecc class", a));
           end
@@ -473,6 +477,10 @@ module tb_flo_im_buf;
     // links
     for (int j = 0; j < CENTERS; j++) begin
       bit due;
+      bit dropped;
+      dropped = drop_exp[j].size() != 0 && drop_exp[j][0] == cycle;
+      if (dropped) void'(drop_exp[j].pop_front());
+      if (drop_link[j] != dropped) fail($sformatf("link %0d drop_link %0b", j, drop_link[j]));
       due = link_exp[j].size() != 0 && link_exp[j][0].cycle == cycle;
       if (link_second_vld[j]) begin
         cell_t c;
@@ -727,16 +735,15 @@ module tb_flo_im_buf;
             gnt_link[a*CM_W+:CM_W] <= CM_W'(j);
             prev_gnt[a] = 1;
             prev_gnt_queue[a] = q;
-            link_exp[j].push_back('{cycle + 4, id});
+            // a control double error read from the bank leaves the link slot empty
+            if (cells[id].ctl_double) drop_exp[j].push_back(cycle + 4);
+            else link_exp[j].push_back('{cycle + 4, id});
             event_exp[a].push_back('{cycle + 4, id});
             if (cells[id].data_single || cells[id].ctl_single) n_single++;
             if (cells[id].data_double) n_double++;
             if (cells[id].map_double) n_map_double++;
             if (cells[id].fields[CTL_POISON_BIT]) n_preset_poison++;
-            if (cells[id].ctl_double) begin
-              n_ctl_double++;
-              fatal_exp.push_back(cycle + 4);
-            end
+            if (cells[id].ctl_double) n_ctl_double++;
           end
         end
       end
@@ -934,7 +941,7 @@ module tb_flo_im_buf;
     drain(1400);
     expect_idle("full bank");
 
-    // control-word double errors are fatal
+    // control-word double errors read from the bank drop the cell
     set_defaults();
     cfg_ctl_double = 1;
     cfg_err_pct = 20;
