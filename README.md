@@ -131,7 +131,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
-| control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards | | `make test` (`ecc_auto_fence`), not yet run on this RTL |
+| control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | pass at C(4,4,4): cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards, every credit back | | `make test` (`ecc_auto_fence`) |
 
 ### Checks
 
@@ -281,6 +281,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 |---|---|
 | Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 16 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
+| A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by the protocol model (`make model`) with one cell per OM location, which is why the model gives each location a pool cell. Not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | Lost returns and control double errors in the IM bank have no top-level test yet | The repair runs in the `fence` unit test only. Injection points are given in `doc/interface.rst`. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
