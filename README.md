@@ -281,7 +281,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 |---|---|
 | Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 16 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
-| A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by the protocol model (`make model`) with one cell per OM location, which is why the model gives each location a pool cell. Not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
+| A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
+| The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | Lost returns and control double errors in the IM bank have no top-level test yet | The repair runs in the `fence` unit test only. Injection points are given in `doc/interface.rst`. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
