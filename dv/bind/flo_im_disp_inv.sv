@@ -80,6 +80,18 @@ module flo_im_disp_inv #(
         end
       end
 
+      // a resynchronization clears every count toward its module
+      for (int j = 0; j < CENTERS; j++) begin
+        if (flo_im_disp.resync[j]) begin
+          for (int o = 0; o < MODULES; o++) begin
+            for (int l = 0; l < BANK_LOCS; l++) locations[j][o][l] = 0;
+          end
+          foreach (cells[a, q]) begin
+            if (where[a][q] == j) cells[a][q] = 0;
+          end
+        end
+      end
+
       queue_cells <= cells;
       queue_cm <= where;
       location_cells <= locations;
