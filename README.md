@@ -66,7 +66,7 @@ targets:
 | `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/README.rst`) |
 
-`.ci/run` in a fresh clone took 32 minutes on eight cores, of which the lint of the full-size units takes about 8 (`flo_stats` alone 454 s). It has not been timed on two cores.
+`.ci/run` in a fresh clone took 32 minutes on eight cores, of which the lint of the full-size units takes about 8 (`flo_stats` alone 454 s). Its targets took about an hour on two cores (`dv/tests/README.rst`, CI run time).
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make model` (Murphi models, needs rumur), `make synth SYN_TOP=unit`,
