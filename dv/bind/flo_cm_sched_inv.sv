@@ -68,10 +68,14 @@ module flo_cm_sched_inv #(
     end
   end
 
-  // credits plus cells in flight or stored equal the capacity of every OM location
+  // credits plus cells in flight or stored equal the capacity of every OM
+  // location, one assertion a port over the match of each class
   for (genvar k = 0; k < MOD_PORTS; k++) begin : g_port
     int pool;
     int class_pool[CLASSES];
+    logic [CLASSES-1:0] uc_ok;
+    logic [CLASSES-1:0] mc_ok;
+    logic [CLASSES-1:0] class_ok;
 
     always_comb begin
       pool = 0;
@@ -83,40 +87,52 @@ module flo_cm_sched_inv #(
       end
     end
 
-    a_pool :
-    assert property (@(posedge clk) disable iff (rst) pool <= OM_POOL);
-
     for (genvar p = 0; p < CLASSES; p++) begin : g_class
       localparam int L = k * CLASSES + p;
 
-      a_uc_location :
-      assert property (@(posedge clk) disable iff (rst)
-          flo_cm_sched.uc_count_reg[L*COUNT_W+:COUNT_W] == uc_cells[L] + uc_pending[L]
-          && uc_cells[L] + uc_pending[L] <= 1 + loc_cap_max);
-
-      a_mc_location :
-      assert property (@(posedge clk) disable iff (rst)
-          flo_cm_sched.mc_count_reg[L*COUNT_W+:COUNT_W] == mc_cells[L] + mc_pending[L]
-          && mc_cells[L] + mc_pending[L] <= 1 + loc_cap_max);
-
-      a_class_pool :
-      assert property (@(posedge clk) disable iff (rst) class_pool[p] <= class_cap_max[p]);
+      assign uc_ok[p] = flo_cm_sched.uc_count_reg[L*COUNT_W+:COUNT_W] == uc_cells[L] + uc_pending[L]
+          && uc_cells[L] + uc_pending[L] <= 1 + loc_cap_max;
+      assign mc_ok[p] = flo_cm_sched.mc_count_reg[L*COUNT_W+:COUNT_W] == mc_cells[L] + mc_pending[L]
+          && mc_cells[L] + mc_pending[L] <= 1 + loc_cap_max;
+      assign class_ok[p] = class_pool[p] <= class_cap_max[p];
     end
+
+    a_pool :
+    assert property (@(posedge clk) disable iff (rst) pool <= OM_POOL);
+
+    a_uc_location :
+    assert property (@(posedge clk) disable iff (rst) &uc_ok)
+    else $error("unicast counts of port %0d, mismatch map %h", k, ~$sampled(uc_ok));
+
+    a_mc_location :
+    assert property (@(posedge clk) disable iff (rst) &mc_ok)
+    else $error("multicast counts of port %0d, mismatch map %h", k, ~$sampled(mc_ok));
+
+    a_class_pool :
+    assert property (@(posedge clk) disable iff (rst) &class_ok)
+    else $error("class pools of port %0d, mismatch map %h", k, ~$sampled(class_ok));
   end
 
   // a class-0 request that stays eligible is picked within REQS read cycles
-  for (genvar r = 0; r < REQS; r++) begin : g_wait
-    int waited;
-    wire picked = flo_cm_sched.do_pick && flo_cm_sched.class_hot[0] && flo_cm_sched.gnt[r];
+  int waited[REQS];
+  logic [REQS-1:0] waited_ok;
 
-    always_ff @(posedge clk) begin
-      if (rst || !flo_cm_sched.req[r]) waited <= 0;
-      else if (flo_cm_sched.read_cycle) waited <= picked ? 0 : waited + 1;
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < REQS; r++) begin
+      if (rst || !flo_cm_sched.req[r]) waited[r] <= 0;
+      else if (flo_cm_sched.read_cycle)
+        waited[r] <= flo_cm_sched.do_pick && flo_cm_sched.class_hot[0] && flo_cm_sched.gnt[r] ?
+            0 : waited[r] + 1;
     end
-
-    a_progress :
-    assert property (@(posedge clk) disable iff (rst) waited < REQS);
   end
+
+  for (genvar r = 0; r < REQS; r++) begin : g_wait
+    assign waited_ok[r] = waited[r] < REQS;
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (rst) &waited_ok)
+  else $error("class-0 requests waiting too long, map %h", ~$sampled(waited_ok));
 
 endmodule
 

@@ -20,6 +20,10 @@ module flo_im_disp_inv #(
   int queue_cm[MOD_PORTS][QUEUES];
   logic second_cm;
 
+  // pool use of every CM bank, the sum of max(0, k - 1) over its locations
+  int pool[CENTERS][MODULES];
+  int class_pool[CENTERS][MODULES][CLASSES];
+
   // caps may be lowered at run time, so room is checked against the largest since reset
   logic [CAP_W-1:0] loc_cap_max;
   logic [CAP_W-1:0] class_cap_max[CLASSES];
@@ -29,20 +33,31 @@ module flo_im_disp_inv #(
     return ((queue / CLASSES) % MOD_PORTS) * CLASSES + queue % CLASSES;
   endfunction
 
+  function automatic void add_copy(int j, int o, int l, int step);
+    int count = location_cells[j][o][l];
+    int updated = count + step;
+    int shared = (updated > 1 ? updated - 1 : 0) - (count > 1 ? count - 1 : 0);
+    location_cells[j][o][l] = updated;
+    pool[j][o] += shared;
+    class_pool[j][o][l%CLASSES] += shared;
+  endfunction
+
+  // The tables change in place, entry by entry, rather than being copied whole
+  // every cycle. Assertions read sampled values, so they still see the tables
+  // as they were before the clock edge.
   always_ff @(posedge clk) begin
     if (rst) begin
-      foreach (location_cells[j, o, l]) location_cells[j][o][l] <= 0;
+      foreach (location_cells[j, o, l]) location_cells[j][o][l] = 0;
       foreach (queue_cells[a, q]) begin
-        queue_cells[a][q] <= 0;
-        queue_cm[a][q] <= 0;
+        queue_cells[a][q] = 0;
+        queue_cm[a][q] = 0;
       end
+      foreach (pool[j, o]) pool[j][o] = 0;
+      foreach (class_pool[j, o, p]) class_pool[j][o][p] = 0;
       second_cm <= 1'b0;
       loc_cap_max <= '0;
       foreach (class_cap_max[p]) class_cap_max[p] <= '0;
     end else begin
-      automatic int cells[MOD_PORTS][QUEUES] = queue_cells;
-      automatic int where[MOD_PORTS][QUEUES] = queue_cm;
-      automatic int locations[CENTERS][MODULES][BANK_LOCS] = location_cells;
       automatic logic clash = 1'b0;
 
       // returns of this cycle
@@ -55,9 +70,9 @@ module flo_im_disp_inv #(
           automatic int cls = word[RET_CI_CLASS_LSB+:2];
           automatic int q = word[RET_CI_MC_BIT] ? UC_QUEUES + cls :
               word[RET_CI_DEST_LSB+:6] * CLASSES + cls;
-          if (cells[a][q] == 0 || where[a][q] != j) clash = 1'b1;
-          cells[a][q]--;
-          locations[j][o][location_of(q, o)]--;
+          if (queue_cells[a][q] == 0 || queue_cm[a][q] != j) clash = 1'b1;
+          queue_cells[a][q]--;
+          add_copy(j, o, location_of(q, o), -1);
         end
       end
 
@@ -66,23 +81,20 @@ module flo_im_disp_inv #(
         if (flo_im_disp.take_vld[a]) begin
           automatic int q = flo_im_disp.take_queue[a*QUEUE_W+:QUEUE_W];
           automatic int j = flo_im_disp.take_link[a*CM_W+:CM_W];
-          if (cells[a][q] != 0 && where[a][q] != j) clash = 1'b1;
-          where[a][q] = j;
+          if (queue_cells[a][q] != 0 && queue_cm[a][q] != j) clash = 1'b1;
+          queue_cm[a][q] = j;
           for (int o = 0; o < MODULES; o++) begin
             automatic logic to_om = (q >= UC_QUEUES) ?
                 flo_im_disp.mc_omset[(a*CLASSES+q%CLASSES)*MODULES+o] :
                 (q / CLASSES) / MOD_PORTS == o;
             if (to_om) begin
-              cells[a][q]++;
-              locations[j][o][location_of(q, o)]++;
+              queue_cells[a][q]++;
+              add_copy(j, o, location_of(q, o), 1);
             end
           end
         end
       end
 
-      queue_cells <= cells;
-      queue_cm <= where;
-      location_cells <= locations;
       second_cm <= second_cm || clash;
 
       if (flo_im_disp.u_credit.loc_cap > loc_cap_max) loc_cap_max <= flo_im_disp.u_credit.loc_cap;
@@ -97,52 +109,54 @@ module flo_im_disp_inv #(
   a_one_cm :
   assert property (@(posedge clk) disable iff (rst) !second_cm);
 
+  // One assertion a bank or CM bank over a vector of per-entry matches keeps
+  // the number of assertion threads small at full size. The vectors are
+  // continuous assignments, so their sampled values are those of the clock edge.
   for (genvar a = 0; a < MOD_PORTS; a++) begin : g_bank
+    logic [QUEUES-1:0] pin_ok;
+
     for (genvar q = 0; q < QUEUES; q++) begin : g_queue
-      a_pin :
-      assert property (@(posedge clk) disable iff (rst)
-          flo_im_disp.u_queue.g_bank[a].g_queue[q].inflight_reg == queue_cells[a][q]
+      assign pin_ok[q] = flo_im_disp.u_queue.g_bank[a].g_queue[q].inflight_reg == queue_cells[a][q]
           && (queue_cells[a][q] == 0
-          || flo_im_disp.u_queue.g_bank[a].g_queue[q].pin_reg == queue_cm[a][q]));
+          || flo_im_disp.u_queue.g_bank[a].g_queue[q].pin_reg == queue_cm[a][q]);
     end
+
+    a_pin :
+    assert property (@(posedge clk) disable iff (rst) &pin_ok)
+    else $error("queue pins of bank %0d, mismatch map %h", a, ~$sampled(pin_ok));
   end
 
   // credits plus cells in flight or stored equal the capacity of every location
   for (genvar j = 0; j < CENTERS; j++) begin : g_cm
     for (genvar o = 0; o < MODULES; o++) begin : g_om
-      int pool;
-      int class_pool[CLASSES];
+      logic [CLASSES-1:0] class_ok;
+      logic [BANK_LOCS-1:0] location_ok;
 
-      always_comb begin
-        pool = 0;
-        foreach (class_pool[p]) class_pool[p] = 0;
-        for (int l = 0; l < BANK_LOCS; l++) begin
-          if (location_cells[j][o][l] > 1) begin
-            pool += location_cells[j][o][l] - 1;
-            class_pool[l%CLASSES] += location_cells[j][o][l] - 1;
-          end
-        end
+      for (genvar p = 0; p < CLASSES; p++) begin : g_class
+        assign class_ok[p] =
+            flo_im_disp.u_credit.g_cm[j].g_om[o].cls_reg[p*CLS_W+:CLS_W] == class_pool[j][o][p]
+            && (class_pool[j][o][p] <= flo_im_disp.u_credit.class_cap[p*CAP_W+:CAP_W]
+            || class_pool[j][o][p] <= class_cap_max[p]);
+      end
+
+      for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
+        assign location_ok[l] =
+            flo_im_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg == location_cells[j][o][l]
+            && (location_cells[j][o][l] <= 1 + flo_im_disp.u_credit.loc_cap
+            || location_cells[j][o][l] <= 1 + loc_cap_max);
       end
 
       a_pool :
       assert property (@(posedge clk) disable iff (rst)
-          flo_im_disp.u_credit.g_cm[j].g_om[o].pool_reg == pool && pool <= CM_POOL);
+          flo_im_disp.u_credit.g_cm[j].g_om[o].pool_reg == pool[j][o] && pool[j][o] <= CM_POOL);
 
-      for (genvar p = 0; p < CLASSES; p++) begin : g_class
-        a_class_pool :
-        assert property (@(posedge clk) disable iff (rst)
-            flo_im_disp.u_credit.g_cm[j].g_om[o].cls_reg[p*CLS_W+:CLS_W] == class_pool[p]
-            && (class_pool[p] <= flo_im_disp.u_credit.class_cap[p*CAP_W+:CAP_W]
-            || class_pool[p] <= class_cap_max[p]));
-      end
+      a_class_pool :
+      assert property (@(posedge clk) disable iff (rst) &class_ok)
+      else $error("class pools of CM %0d OM %0d, mismatch map %h", j, o, ~$sampled(class_ok));
 
-      for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
-        a_location :
-        assert property (@(posedge clk) disable iff (rst)
-            flo_im_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg == location_cells[j][o][l]
-            && (location_cells[j][o][l] <= 1 + flo_im_disp.u_credit.loc_cap
-            || location_cells[j][o][l] <= 1 + loc_cap_max));
-      end
+      a_location :
+      assert property (@(posedge clk) disable iff (rst) &location_ok)
+      else $error("locations of CM %0d OM %0d, mismatch map %h", j, o, ~$sampled(location_ok));
     end
   end
 
