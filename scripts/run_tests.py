@@ -12,7 +12,7 @@ only when the simulator exits 0 and prints "PASS <name>". A test named in the
 known-issues file may fail without failing the run; it is still reported.
 
 A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
-the simulator than the others (about 17 GB at C(8,8,8)), so it runs alone. The
+the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone. The
 other tests run first, --jobs at a time, then the large ones one after another.
 """
 
