@@ -39,30 +39,46 @@ module flo_credit_chk #(
     end
   end
 
+  // one assertion a destination over a vector of per-entry matches, to keep
+  // the number of assertion threads small at full size
   for (genvar dest = 0; dest < DESTS; dest++) begin : g_dest
+    logic [TOTAL-1:0] vld_ok;
+    logic [TOTAL-1:0] payload_ok;
+    logic [TOTAL-1:0] quiet_ok;
+
     for (genvar entry = 0; entry < TOTAL; entry++) begin : g_entry
       wire hit = vld_delay[LATENCY-1][entry] && (dst_delay[LATENCY-1][entry*DST_W+:DST_W] == dest);
       wire out_vld = m_ret_vld[dest*TOTAL+entry];
       wire [PAYLOAD_W-1:0] out_payload = m_ret_payload[(dest*TOTAL+entry)*PAYLOAD_W+:PAYLOAD_W];
       wire [PAYLOAD_W-1:0] sent_payload = payload_delay[LATENCY-1][entry*PAYLOAD_W+:PAYLOAD_W];
 
-      a_vld_delay :
-      assert property (@(posedge clk) disable iff (rst) settled >= LATENCY |-> out_vld == hit);
-
-      a_payload_delay :
-      assert property (@(posedge clk) disable iff (rst)
-          settled >= LATENCY && out_vld |-> out_payload == sent_payload);
-
-      a_quiet_after_reset :
-      assert property (@(posedge clk) disable iff (rst) settled < LATENCY |-> !out_vld);
+      assign vld_ok[entry] = settled < LATENCY || out_vld == hit;
+      assign payload_ok[entry] = settled < LATENCY || !out_vld || out_payload == sent_payload;
+      assign quiet_ok[entry] = settled >= LATENCY || !out_vld;
     end
+
+    a_vld_delay :
+    assert property (@(posedge clk) disable iff (rst) &vld_ok)
+    else $error("returns to %0d, mismatch map %h", dest, ~$sampled(vld_ok));
+
+    a_payload_delay :
+    assert property (@(posedge clk) disable iff (rst) &payload_ok)
+    else $error("return payloads to %0d, mismatch map %h", dest, ~$sampled(payload_ok));
+
+    a_quiet_after_reset :
+    assert property (@(posedge clk) disable iff (rst) &quiet_ok)
+    else $error("returns to %0d after reset, map %h", dest, ~$sampled(quiet_ok));
   end
+
+  logic [TOTAL-1:0] range_ok;
 
   for (genvar entry = 0; entry < TOTAL; entry++) begin : g_range
-    a_dst_range :
-    assert property (@(posedge clk) disable iff (rst)
-        s_ret_vld[entry] |-> s_ret_dst[entry*DST_W+:DST_W] < DESTS);
+    assign range_ok[entry] = !s_ret_vld[entry] || s_ret_dst[entry*DST_W+:DST_W] < DESTS;
   end
+
+  a_dst_range :
+  assert property (@(posedge clk) disable iff (rst) &range_ok)
+  else $error("return destinations out of range, map %h", ~$sampled(range_ok));
 
 endmodule
 
