@@ -195,9 +195,10 @@ now in the design or the reason for none, and the test or run that covers it.
      - Put the corrected class-0 requests into the second pass ahead of
        class 1, so that the bank and link of a dropped class-0 grant go to
        class 0 first.
-     - dispatcher unit test to be written: the case above with a class-3
-       backlog in bank 0, expecting no class-3 grant from bank 0 while the
-       class-0 cell waits
+     - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
+       cell every two slots beside full class-3 load. It fails on the current
+       RTL (407 cycles, known issue), because the fix is not built. The
+       dispatcher unit test from the case is still to be written
    * - S8
      - At default size, port 1 of IM 0 sends class 0 at line rate to port 8
        through CM 0, which keeps fewer than ten of its cells in flight there.
@@ -230,8 +231,9 @@ now in the design or the reason for none, and the test or run that covers it.
        be stated in the interface specification. To lift it, stage A moves
        the turn past a holder that it offers and keeps the OM set of the
        next head cell, so that a second grant can be confirmed.
-     - top-level multicast load test at C(4,4,4), to be written, measuring
-       the delivered multicast rate per IM and class
+     - top-level test ``multicast_rate`` at C(4,4,4): one port sending
+       multicast at line rate reaches every member at 0.500 of line rate
+       (known issue), and four ports of one IM together at 0.125 each
    * - S10
      - Stage D grants a class-1 multicast cell of IM 0 on CM 1 to OMs 1
        and 2, which takes the last class-1 pool cell of crosspoint bank
@@ -265,11 +267,11 @@ now in the design or the reason for none, and the test or run that covers it.
        location to 6 pool cells whatever the order of filling. A burst that
        still arrives in the 32 cycles after the last release of its
        location is not covered and can keep up to ``LOC_CAP``.
-     - top-level test to be written at C(4,4,4): eight class-2 pairs paused
-       in turn beside a 50% class-2 flow from the same input, against the
-       same seed without pause. Still open: with the park cap the case
-       delivers 0.280 of offered in the run of S13, where a fixed IM cap of
-       7 delivered 0.998
+     - top-level test ``pause_in_turn`` at C(4,4,4): eight class-2 pairs
+       paused in turn beside a 50% class-2 flow from the same input, against
+       the same seed without pause, 0.000% change. Still open: with the park
+       cap the case of S13 delivers 0.280 of offered, where a fixed IM cap
+       of 7 delivered 0.998
    * - S12
      - One pair (port 8, class 2) is paused after all eight inputs of IM 0
        have sent it bursts, and placement by load has pinned their eight
@@ -287,11 +289,10 @@ now in the design or the reason for none, and the test or run that covers it.
        9 pool cells in all and fills one crosspoint bank at most, and the
        hold rule moves other flows off it. The traffic of one location is
        bounded by one output port, so one loop's worth in total carries it.
-     - dispatcher unit test ``location_sum`` at m = 4, 8 and 16. Top-level
-       test to be written at C(4,4,4): the case above with a line-rate
-       class-2 flow to a port of the same OM, against the same seed without
-       pause. Still open: the sum leaves the parked cells spread over every
-       CM (S14, S15)
+     - dispatcher unit test ``location_sum`` at m = 4, 8 and 16, and
+       top-level test ``pause_parked.one`` at C(4,4,4) (0.000% change).
+       Still open: the sum leaves the parked cells spread over every CM
+       (S14, S15)
    * - S13
      - Port 0 sends class-2 bursts at line rate to ports 8 to 15 in turn,
        whose class-2 pairs are paused, so each burst fills the pair's OM and
@@ -352,8 +353,10 @@ now in the design or the reason for none, and the test or run that covers it.
        paused in class 3 after bursts from the four inputs of IM 0, then a
        flow from port 0 to port 7 at 0.95 delivered 0.762 of offered,
        against 1.001 without pause and 0.153 with the per-bank cap before
-       the change. With two pairs it delivered 1.000. A top-level test is
-       to be written from the first case
+       the change. With two pairs it delivered 1.000. Top-level tests
+       ``pause_parked.three`` (39.8% change) and, with a parked multicast
+       location as in D3, ``pause_parked.multicast`` (42.7%) fail on the
+       current RTL and are listed
    * - S15
      - The class-2 multicast queues of the eight inputs of IM 0 are pinned
        to CMs 0 to 7 and send to a group of ports 8 and 40, and pair
@@ -368,9 +371,10 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - State in the design manual and at ``CM_LOC_CAP`` that the sum covers
        the multicast location of each (IM, OM, class) as well.
-     - no test. A top-level test at C(4,4,4) is to be written: the case
-       above with a line-rate unicast flow to a port of the paused member's
-       OM, against the same seed without pause
+     - top-level test ``pause_parked.multicast_only`` at C(4,4,4), which
+       fails with a 1.37% change (known issue). The flow is slower in the
+       run without pause, where multicast of its input is held to the rate
+       of S9, so the test measures S15 only once S9 is lifted
    * - S16
      - At imbalance factor 1 every input of IM b sends one flow, in all four
        classes, to its own output of OM b, so the n banks need n distinct
