@@ -142,6 +142,8 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
 | control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | pass at C(4,4,4): cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards, every credit back | | `make test` (`ecc_auto_fence`) |
+| control double errors on IM-to-CM and CM-to-OM links, in a multicast cell and read from an IM bank, `AUTO_FENCE` set and clear, C(4,4,4) and C(2,2,2) | cell counted once, every other cell once and in order, the lost cell's flow served afterwards, credits back to capacity, nothing fenced | | `make test` (`contain_*`) |
+| lost return, also with `FENCE_REQ` written 0 during the repair, on a module already draining, held draining by a pause, and on the last module in service | the blamed module fenced and resynchronized, then back in service carrying traffic, no loss or reordering | | `make test` (`lost_return*`, `fence_first_cycle`) |
 
 ### Checks
 
@@ -307,8 +309,6 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. |
-| A control double error on a link into a CM loses a credit for good | The cell is dropped, its queue stays pinned and the module can never reach `FENCE_STATUS`. Only a reset recovers, as the interface specification states. |
-| Control double errors and lost returns are not contained yet | The containment tests (`contain_*`, `lost_return*` and `fence_first_cycle` in `dv/tests/tests.txt`) fail on the current RTL, which treats a control double error as fatal and carries no code on its return lanes. A control double error on a link into a CM or in a multicast cell leaves the lost cell's location held, and one read from an IM bank is delivered. A return with two flipped bits is taken as another return and breaks the dispatcher's invariants. Each failure and its figure is in `dv/tests/known_issues.txt`. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
