@@ -296,7 +296,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
-| An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
+| An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. The fix (the urgent queue also asks for its other links in the free sub-pass) was built and unit-tested only on top of the location rule below, which was not merged, so the shipped dispatcher does not have it and no test covers the case. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. One port sending multicast at line rate reaches its members at 0.500 of line rate, and four ports of one input module together at 0.125 each (`multicast_rate`). Without pause, multicast held at this limit also slows a unicast flow of the same input in `pause_in_turn.multicast` and `pause_parked.multicast_only`, so the pause changes that flow by 9.4% and 1.37%. S10 is not tested. |
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
@@ -306,9 +306,11 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
-| Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. |
+| Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. The slot monitor (`dv/bind/flo_slot_mon.sv`) puts the loss of `uniform` in the matching: 5.1% of IM link slots stay idle while every bank that could use them is matched to another link, and 0.54% are dropped by the correction or lost in the class-0 pass. Credit costs nothing (0.02%). |
+| One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 42.7% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. |
+| The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
-| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. |
+| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. The slot monitor shows the w = 1 loss as placement: 1,206 of 2,574 drained class queues in `unbalanced.w100.c444` were placed on a link that another bank's queues were pinned to (S16 of `doc/design_review.rst`). A placement rule that keeps banks on links of their own lifted that test to 0.9997 and the full-size w = 1 run to 0.985 (slowest flow 0.953, 1,600 cycles), but lowered `uniform.c222` to 0.980, so it was taken back. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
