@@ -4,6 +4,7 @@ found, read and within its limit."""
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -38,9 +39,12 @@ def read(path):
 
 def number(text, what):
     try:
-        return float(text)
+        value = float(text)
     except ValueError:
         raise Missing(f"{what}: cannot read '{text}'") from None
+    if not math.isfinite(value):
+        raise Missing(f"{what}: no finite value ('{text}')")
+    return value
 
 
 def check_figures(log):
@@ -50,6 +54,8 @@ def check_figures(log):
             words = line.split()
             if len(words) != 3:
                 raise Missing(f"check.log: cannot read '{line}'")
+            if words[1] in figures:
+                raise Missing(f"check.log: figure {words[1]} given twice")
             figures[words[1]] = words[2]
     for name in CHECK_FIGURES:
         if name not in figures:
@@ -63,7 +69,9 @@ def finish_counts(report):
         heading = re.search(rf"^finish {name}$", report, re.M)
         if not heading:
             raise Missing(f"6_finish.rpt: no section {name}")
-        found = re.search(pattern, report[heading.end():])
+        following = re.search(r"^finish \w+$", report[heading.end():], re.M)
+        section = report[heading.end():heading.end() + following.start()] if following else report[heading.end():]
+        found = re.search(pattern, section)
         if not found:
             raise Missing(f"6_finish.rpt: no figure under {name}")
         counts[name] = int(found.group(1))
@@ -141,28 +149,27 @@ def main():
         route = route_metrics(read(logs / "5_2_route.json"))
         sdc = read(results / "6_final.sdc")
         unpaired = port_delays(sdc, read(results / "6_final.v"), args.top)
+        if figures["design"] != args.top:
+            raise Missing(f"check.log is of {figures['design']}")
+        values = {name: number(figures[name], name) for name in CHECK_FIGURES if name != "design"}
     except Missing as error:
         print(f"layout {args.top}: FAIL ({error})")
         return 1
 
-    if figures["design"] != args.top:
-        print(f"layout {args.top}: FAIL (check.log is of {figures['design']})")
-        return 1
-
-    expect("unrouted nets", figures["unrouted_nets"], number(figures["unrouted_nets"], "unrouted") == 0)
+    expect("unrouted nets", figures["unrouted_nets"], values["unrouted_nets"] == 0)
     expect("router drc errors", int(route[ROUTE_METRICS[0]]), route[ROUTE_METRICS[0]] == 0)
     expect("antenna violating nets", int(route[ROUTE_METRICS[1]]), route[ROUTE_METRICS[1]] == 0)
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             name = f"{kind}_ws.{corner}"
-            expect(f"{kind} worst slack {corner} (ps)", figures[name], number(figures[name], name) >= 0)
+            expect(f"{kind} worst slack {corner} (ps)", figures[name], values[name] >= 0)
     for name, count in counts.items():
         expect(name.replace("_", " "), count, count == 0)
     expect("ports without min and max delay", len(unpaired), not unpaired)
     exceptions = len(re.findall(r"^set_(false_path|multicycle_path)\b", sdc, re.M))
     expect("path exceptions after placement", exceptions, exceptions == 0)
-    expect("cells, fill included", figures["core_cells"], number(figures["core_cells"], "cells") > 0)
-    expect("macros", figures["macros"], number(figures["macros"], "macros") >= 0)
+    expect("cells, fill included", figures["core_cells"], values["core_cells"] > 0)
+    expect("macros", figures["macros"], values["macros"] >= 0)
 
     print(f"layout {args.top}:")
     print("\n".join(rows))
