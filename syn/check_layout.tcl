@@ -45,6 +45,12 @@ foreach corner $::env(CORNERS) {
   puts "figure hold_ws.$corner [format %.1f [worst_slack -min -corner $corner]]"
 }
 
+# clock arrival at the registers, for the record
+foreach corner $::env(CORNERS) {
+  puts "latency $corner"
+  report_clock_latency -clock clk -corner $corner -include_internal_latency
+}
+
 # worst path of each kind, for the record
 foreach corner $::env(CORNERS) {
   puts "paths $corner"

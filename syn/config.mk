@@ -35,5 +35,11 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # reset paths are timed after placement
 export PRE_CTS_TCL = $(FLO_ROOT)/syn/time_reset.tcl
 
+# Ports are timed against the unit's own tree once it is built, at each
+# corner. Timing repair then waits for global routing, so that hold repair
+# does not pad port paths against the virtual clock of the SDC.
+export POST_CTS_TCL = $(FLO_ROOT)/syn/port_clock.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+
 # hold repair aims past zero, because routing can take back some 20 ps
 export HOLD_SLACK_MARGIN ?= 20

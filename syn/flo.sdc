@@ -6,9 +6,13 @@ set io_max [expr {0.30 * $clock_period}]
 # a clock-to-output
 set io_min 50
 
-# clock tree insertion delay, about 120 ps at the fast corner and 210 ps at the
-# slow one. The ports take a value near the slow corner, where input hold is
-# tightest, and output hold at the fast corner keeps io_min in hand.
+# Clock tree insertion delay before the tree is built, about 120 ps at the
+# fast corner and 210 ps at the slow one in the small units. The ports take a
+# value near the slow corner, where input hold is tightest. The trees of the
+# units with many RAM macros are far deeper (flo_om at C(4,4,4): 392 to 712 ps
+# at WC and 230 to 421 ps at BC), and one latency cannot follow both corners,
+# so the layout times the ports against the unit's own tree once it is built
+# (syn/port_clock.tcl).
 set clock_latency 180
 
 create_clock -name clk -period $clock_period [get_ports clk]
