@@ -233,41 +233,67 @@ checker asserts.
 
 Layout with `make pnr`, one unit at a time at C(4,4,4) with two classes from
 `syn/config.mk` and `syn/flo.sdc`, at the WC and BC corners, and equivalence
-of the routed netlist with `make equiv`. Router DRC and antenna counts were 0
-in every run that finished.
+of the routed netlist with `make equiv`.
 
-| Unit | Cells | Setup WC / BC (ps) | Hold WC / BC (ps) | Result | Equivalence |
+The ports are timed against the virtual clock of `syn/flo.sdc` until the
+clock tree is built, and from then on against the clock's arrival at the
+unit's own flop with the middle arrival (`syn/port_clock.tcl`), at each
+corner. Neighbouring units sit on the same balanced tree, so their flops see
+the clock as this unit's flops do. Timing repair, hold included, follows
+global routing.
+
+| Unit | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Result | Equivalence |
 |---|---|---|---|---|---|
-| flo_credit | 4,688 | 1,555.1 / 1,578.6 | 38.2 / 14.6 | pass | proved |
-| flo_fence | 389 | 881.0 / 937.9 | 67.6 / 18.8 | pass | proved |
-| flo_stats | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
+| flo_ingress | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | pass | proved |
+| flo_egress | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | pass | proved |
+| flo_om | 684,791 | 374.6 / 700.9 | 29.2 / 13.0 | fails slew (19 nets) | not run |
+| flo_im_buf | | | | no result, global routing failed for congestion | not run |
+| flo_regs | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | pass | proved |
+| flo_credit | 4,508 | 1,546.1 / 1,665.1 | 26.1 / 18.9 | pass | proved |
+| flo_fence | 478 | 795.1 / 897.1 | 47.6 / 20.7 | pass | proved |
+| flo_stats (earlier RTL and constraints) | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
 | flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
-| flo_egress | 111,166 with fill | 125.5 / 439.2 | 35.3 / 14.3 | pass | not run on this layout |
-| flo_regs | 3,517 with fill | 287.5 / 653.2 | 54.2 / 17.8 | pass | not run on this layout |
-| flo_ingress | 164,452 with fill | 717.0 / 855.5 | 42.0 / 18.3 | pass | not run on this layout |
-| flo_im_buf | 603,818 | 76.3 / 671.7 | -161.5 / -26.8 | fails hold | equal to its synthesized netlist, no answer against the RTL |
-| flo_om | 730,045 with fill | 207.4 / 600.9 | -379.4 / -121.4 | fails hold (1,692 paths) and slew (14 nets) | not run |
-| flo_cm | | | | no result, killed for memory in detailed routing | not run |
+| flo_cm | | | | not run | not run |
 
-flo_egress, flo_regs and flo_ingress were laid out again with the current
-constraints, the dequeue's split of the cycle included (`make pnr
-PNR_UNITS="flo_regs flo_egress flo_ingress"`). Their earlier layouts under
-older constraints had been proved equal to the RTL, and these new ones were
-not compared, for lack of time. flo_om was laid out a third time in the same
-run and still fails hold. The other rows predate the split.
+Every row above flo_stats was laid out on this tree with the current
+constraints, and each proof ran on that row's routed netlist against the RTL
+in one step (`make equiv PNR_TOP=unit`, under a minute each and under 1 GB).
+Router DRC and antenna counts were 0 in every row that finished. Where the
+RTL of a unit changes after these runs, its row holds for the earlier RTL.
+flo_stats and flo_cm were not laid out again, because a layout over 3 GB
+takes the build machine alone, and the full-size simulations held it for
+most of the time.
 
-The routed netlists of flo_im_disp and flo_im_buf were compared in two steps,
-because the equivalence checker gave no answer on the RTL against the routed
-netlist in one run. Each routed netlist is equal to the synthesized netlist
-that went into its layout, register by register (`make equiv-layout`, 9 s and
-16 s of checking, under 0.5 GB).
-The RTL against the routed netlist with registers paired one to one had no
-answer. For flo_im_disp two registers of the RTL have no partner in the
-netlist, and flo_im_buf ran out of its 900 s. A third run of flo_im_disp, with
-registers free after reset and only moved registers searched, ended without a
-proof after 254 s. Neither unit is therefore shown
-equal to its RTL. The earlier runs of both, with registers free after two
-cycles of reset, had no answer in 1,800 s.
+flo_om now meets hold at both corners, and fails the layout check on 19
+nets of buffers that repair inserted, whose slew after detailed routing is
+up to 488 ps against the 320 ps limit. A slew margin in repair ahead of
+routing is the likely cure and has not been tried.
+
+The clock trees of the units with many RAM macros reach their registers far
+later than the 180 ps of the SDC. Measured after the clock tree step of
+`make pnr` with the ports on that fixed latency, the hold slack came from the
+ports being launched several hundred picoseconds before the registers'
+clock, not from short paths:
+
+| Unit | Latency WC (ps) | Latency BC (ps) | Hold WC / BC, port clock 180 ps | Hold WC / BC, port clock on the unit's tree |
+|---|---|---|---|---|
+| flo_om | 392 to 712 | 230 to 421 | -439.4 / -176.8 | not measured |
+| flo_im_buf | 453 to 836 | 281 to 518 | -577.1 / -282.3 | -20.2 / 7.9 |
+
+Both sets of hold figures are of the same placed design with its tree and
+the hold buffers that repair had inserted against the fixed latency
+(placement parasitics). With the ports on its own tree, flo_om had 837 hold
+endpoints left for repair after global routing (3,834 buffers), where the
+fixed latency had left 12,214 after the tree and hold repair stopped at its
+cap of 28,320 buffers. One latency for both corners cannot serve, because the
+slow corner's tree is about 1.7 times the fast one's.
+
+flo_im_buf stopped in global routing with tracks short on about 200 edges,
+in its first run with timing repair after global routing, and was not run
+again for lack of a slot. The routed netlists of flo_im_disp
+and flo_im_buf of earlier runs were equal to their synthesized netlists,
+register by register (`make equiv-layout`), and had no answer against the
+RTL in one step.
 
 ## Known issues
 
@@ -282,8 +308,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
-| `flo_im_buf` and `flo_om` fail hold in layout | -161.5 ps (flo_im_buf, at macro write-data pins fed straight from the unit's inputs) and -459.2 ps (flo_om, at a register behind an input), and -379.4 ps for flo_om in a third run with the current constraints at the WC corner after two attempts. Clock trees of the macro units are 16 to 23 levels deep. Registering the bank inputs beside the macros is the proposed fix for flo_im_buf. |
-| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. flo_om has not been laid out again since the dequeue's split of the cycle. |
+| `flo_om` fails slew in layout and `flo_im_buf` has no layout on the current constraints | The hold failures of both (-379.4 and -161.5 ps at WC) came from timing the ports against a clock of 180 ps where the units' own trees reach their registers at 392 to 836 ps. With the ports on the unit's own tree, flo_om meets hold (29.2 / 13.0 ps) and setup, and fails the check on 19 nets whose slew after routing exceeds the 320 ps limit by up to 168 ps. flo_im_buf stopped in global routing for congestion in its one run with the new constraints. |
+| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
