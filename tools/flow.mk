@@ -14,7 +14,6 @@ SYN_DIR = $(BUILD)/synth/$(SYN_NAME)
 SYN_MAKE = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-one
 SYN_THREADS ?= $(if $(filter-out 1 2 3,$(JOBS)),4,$(JOBS))
 SYN_BLACKBOX ?=
-SYN_PORT_TIMES ?=
 SYN_MODEL_LIBS ?=
 SYN_UNITS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress flo_credit flo_fence flo_stats flo_regs
 
@@ -31,7 +30,7 @@ synth-one:
 	@SYN_TOP="$(SYN_TOP)" SYN_PARAMS="$(SYN_PARAMS)" SYN_LISTS="$(SYN_LISTS)" \
 	    SYN_LIBS="$(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS) $(SYN_MODEL_LIBS)" SYN_MACROS="$(FLO_MACROS)" \
 	    SYN_DONT_USE="$(FLO_DONT_USE)" SYN_SDC=syn/flo.sdc SYN_OUT=$(SYN_DIR) SYN_THREADS=$(SYN_THREADS) \
-	    SYN_BLACKBOX="$(SYN_BLACKBOX)" SYN_PORT_TIMES="$(SYN_PORT_TIMES)" \
+	    SYN_BLACKBOX="$(SYN_BLACKBOX)" \
 	    gatesyn tools/synth.tcl > $(SYN_DIR)/synth.log 2>&1 \
 	    || { tail -n 20 $(SYN_DIR)/synth.log; echo "synth $(SYN_NAME): gatesyn failed"; exit 1; }
 	@log=$(SYN_DIR)/synth.log; \
@@ -48,9 +47,10 @@ synth-one:
 	test "$$slack" -ge 0 || { echo "synth $(SYN_NAME): setup slack is negative"; exit 1; }
 
 # The whole design is timed one level at a time. The units repeated in the top
-# level are synthesized once each at default size, and a Liberty model of each
-# carries its port timing into the top-level run, where they are black boxes.
-# SYN_FULL_PARAMS runs the same flow at a smaller size, in folders named after it.
+# level are synthesized once each at default size, and OpenROAD's timer writes
+# a timing model of each from its netlist (syn/unit_model.tcl) for the
+# top-level run, where they are black boxes. SYN_FULL_PARAMS runs the same flow at a smaller
+# size, in folders named after it.
 SYN_MODELS ?= flo_ingress flo_im_buf flo_im_disp flo_cm flo_om flo_egress
 SYN_FULL_PARAMS ?=
 FULL_SUFFIX = $(subst =,,$(subst $(SPACE),,$(foreach param,$(SYN_FULL_PARAMS),.$(param))))
@@ -59,28 +59,20 @@ MODEL_DIR = $(FULL_DIR)/models$(FULL_SUFFIX)
 MODEL_LIBS = $(SYN_MODELS:%=$(MODEL_DIR)/%.lib)
 TOP_NAME = flo_top.boxes$(FULL_SUFFIX)
 TOP_DIR = $(FULL_DIR)/$(TOP_NAME)
-SDC_PERIOD = $(shell sed -nE 's/^set clock_period ([0-9.]+).*/\1/p' syn/flo.sdc)
-SDC_IO_SHARE = $(shell sed -nE 's/^set io_max \[expr \{([0-9.]+) \* \$$clock_period\}\].*/\1/p' syn/flo.sdc)
-SDC_UNCERTAINTY = $(shell sed -nE 's/^set_clock_uncertainty -setup ([0-9.]+) .*/\1/p' syn/flo.sdc)
-SDC_DEQ_SHARE = $(shell sed -nE 's/^set deq_valid \[expr \{([0-9.]+) \* \$$io_max\}\].*/\1/p' syn/flo.sdc)
-SDC_DEQ_BUSES = $(subst *,,$(shell sed -nE 's/^set deq_ports \{([^}]*)\}.*/\1/p' syn/flo.sdc))
 
 .SECONDEXPANSION:
 $(MODEL_LIBS): $(MODEL_DIR)/%.lib: $$(wildcard rtl/$$(subst flo_,,$$*)/*.v) \
-    $(wildcard rtl/common/*.v rtl/include/*.vh) syn/flo.sdc tools/synth.tcl tools/unit_lib.py
-	@test -n "$(SDC_PERIOD)" -a -n "$(SDC_IO_SHARE)" -a -n "$(SDC_UNCERTAINTY)" -a -n "$(SDC_DEQ_SHARE)" -a -n "$(SDC_DEQ_BUSES)" \
-	    || { echo "synth: cannot read the period, port shares, dequeue ports or uncertainty of syn/flo.sdc"; exit 1; }
+    $(wildcard rtl/common/*.v rtl/include/*.vh) syn/flo.sdc syn/unit_model.tcl tools/synth.tcl
 	@mkdir -p $(MODEL_DIR)
 	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); \
-	$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_PORT_TIMES=$(abspath $(FULL_DIR))/$*$(FULL_SUFFIX)/$*.ports \
-	    || test -s $$unit/summary.txt
-	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); ports=$$unit/$*.ports; \
-	deq_in=$$(awk 'BEGIN { print $(SDC_DEQ_SHARE) * $(SDC_IO_SHARE) * $(SDC_PERIOD) }'); \
-	deq_out=$$(awk 'BEGIN { print $(SDC_PERIOD) - $(SDC_DEQ_SHARE) * $(SDC_IO_SHARE) * $(SDC_PERIOD) }'); \
-	$(PYTHON) tools/unit_lib.py $$ports $$ports.estimate $$ports.through $$ports.buses $$unit/summary.txt --cell $* \
-	    --period $(SDC_PERIOD) --io-delay $$(awk 'BEGIN { print $(SDC_IO_SHARE) * $(SDC_PERIOD) }') \
-	    $(foreach bus,$(SDC_DEQ_BUSES),--input-delay $(bus)=$$deq_in --output-delay $(bus)=$$deq_out) \
-	    --uncertainty $(SDC_UNCERTAINTY) -o $@
+	$(SYN_MAKE) SYN_TOP=$* SYN_PARAMS="$(SYN_FULL_PARAMS)" || test -s $$unit/summary.txt
+	@unit=$(FULL_DIR)/$*$(FULL_SUFFIX); \
+	MODEL_TOP=$* MODEL_NETLIST=$$unit/$*.v MODEL_SDC=syn/flo.sdc MODEL_OUT=$@ \
+	    MODEL_LEFS="$(FLO_TECH_LEFS) $(FLO_MACRO_LEFS)" MODEL_LIBS="$(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)" \
+	    MODEL_DONT_USE="$(FLO_DONT_USE)" \
+	    openroad -no_init -no_splash -exit syn/unit_model.tcl > $$unit/model.log 2>&1 \
+	    || { tail -n 20 $$unit/model.log; echo "synth: timing model of $* failed"; exit 1; }
+	@test -s $@ || { echo "synth: no timing model $@"; exit 1; }
 
 synth-models: $(MODEL_LIBS)
 
@@ -130,9 +122,10 @@ PNR_PARAMS ?= $(call pnr_params,$(PNR_TOP))
 PNR_NAME = $(PNR_TOP)$(subst =,,$(subst $(SPACE),,$(foreach param,$(PNR_PARAMS),.$(param))))
 PNR_DIR = $(abspath $(BUILD))/pnr/$(PNR_NAME)
 PNR_NETLIST = $(abspath $(BUILD))/synth/$(PNR_NAME)/$(PNR_TOP).v
+PNR_CORES ?= $(if $(filter-out 1 2 3,$(JOBS)),4,$(JOBS))
 PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
     DESIGN_CONFIG=$(abspath syn/config.mk) FLO_ROOT=$(CURDIR) FLO_TOP=$(PNR_TOP) \
-    FLO_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) NUM_CORES=$(JOBS) \
+    FLO_NETLIST=$(PNR_NETLIST) WORK_HOME=$(PNR_DIR) NUM_CORES=$(PNR_CORES) \
     OPENROAD_EXE=$$(command -v laypnr)
 
 .PHONY: pnr pnr-one pnr-all
@@ -169,6 +162,8 @@ EQ_NETLIST ?= routed
 EQ_DIR = $(abspath $(BUILD))/eq/$(PNR_NAME).$(EQ_NETLIST)
 EQ_LIBS = $(FLO_SLOW_LIBS) $(FLO_MACRO_LIBS)
 EQ_SOURCE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_NETLIST),$(PNR_DIR)/results/asap7/$(PNR_TOP)/base/6_final.v)
+EQ_THREADS ?= $(PNR_CORES)
+EQ_WALL ?= 1800
 
 .PHONY: equiv equiv-one equiv-all
 equiv: $(if $(PNR_TOP),equiv-one,equiv-all)
@@ -204,7 +199,8 @@ equiv-one:
 	   echo "reset: {rst: 1}"; \
 	   echo "reset_cycles: 2"; \
 	   echo "hints: ['in/st']"; \
-	   echo "budget_wall_s: 1800"; \
+	   echo "threads: $(EQ_THREADS)"; \
+	   echo "budget_wall_s: $(EQ_WALL)"; \
 	   echo "report_json: 'report.json'"; } > $(EQ_DIR)/job.yaml
 	@echo "eqcheck $(PNR_NAME) $(EQ_NETLIST): log in $(EQ_DIR)/eq.log"
 	@cd $(EQ_DIR) && eqcheck --config job.yaml > eq.log 2>&1; status=$$?; \
@@ -228,6 +224,7 @@ equiv-layout:
 	   echo "liberty_files: [$(subst $(SPACE),$(COMMA) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]"; \
 	   echo "registers: paired"; \
 	   echo "clock: ['clk']"; \
+	   echo "threads: $(EQ_THREADS)"; \
 	   echo "budget_wall_s: 600"; \
 	   echo "report_json: 'report.json'"; } > $(EQ_LAYOUT_DIR)/job.yaml
 	@echo "eqcheck $(PNR_NAME) routed against synthesized: log in $(EQ_LAYOUT_DIR)/eq.log"

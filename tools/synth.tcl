@@ -89,36 +89,3 @@ report_cell_usage
 # the estimate's wire model, so its slack can be hundreds of picoseconds off
 # the estimate that FLOW-040 gives. The log shows the estimate instead.
 report_estimate -path_count 1
-
-# ports, the estimate of the layout and every path through the unit, for a
-# timing model of this unit one level up
-set port_times [env_or SYN_PORT_TIMES ""]
-if {$port_times ne ""} {
-  set handle [open $port_times w]
-  foreach port [get_ports *] {
-    puts $handle "[get_property $port direction] [get_full_name $port]"
-  }
-  close $handle
-  report_estimate -path_count 1 > $port_times.estimate
-  report_checks -from [all_inputs] -to [all_outputs] -group_path_count 100000 -format end > $port_times.through
-
-  # outputs that each input bus reaches without a register
-  set buses [dict create]
-  foreach port [all_inputs -no_clocks] {
-    regsub {\[[0-9]+\]$} [get_full_name $port] "" base
-    dict lappend buses $base $port
-  }
-  set file $port_times.buses
-  close [open $file w]
-  set handle [open $port_times.through]
-  set through [regexp {(?n)^Endpoint } [read $handle]]
-  close $handle
-  dict for {base ports} $buses {
-    set handle [open $file a]
-    puts $handle "Bus $base input"
-    close $handle
-    if {$through} {
-      report_checks -from $ports -to [all_outputs] -group_path_count 100000 -format end >> $file
-    }
-  }
-}
