@@ -78,7 +78,8 @@ synth-models: $(MODEL_LIBS)
 
 # every slack of the units and of the top level must be met; totals count
 # each unit once for every instance in the top-level netlist, where the
-# black boxes already stand as one cell each with the area of their model
+# black boxes already stand as one cell each with the area of their model,
+# which counts the buffers of the model's repair
 synth-full: $(MODEL_LIBS)
 	@$(SYN_MAKE) SYN_TOP=flo_top SYN_NAME=$(TOP_NAME) SYN_PARAMS="$(SYN_FULL_PARAMS)" SYN_BLACKBOX="$(SYN_MODELS)" SYN_MODEL_LIBS="$(MODEL_LIBS)" \
 	    || test -s $(TOP_DIR)/summary.txt
@@ -86,11 +87,13 @@ synth-full: $(MODEL_LIBS)
 	for unit in $(SYN_MODELS); do \
 	    count=$$(grep -cE "^ *$$unit +[a-zA-Z_\\]" $(TOP_DIR)/flo_top.v); \
 	    test $$count -gt 0 || { echo "synth: no instance of $$unit in $(TOP_DIR)/flo_top.v"; status=1; }; \
-	    echo "$$count x $$(cat $(FULL_DIR)/$$unit$(FULL_SUFFIX)/summary.txt)" >> $$out; \
+	    model_area=$$(sed -nE 's/^ *area : ([0-9.]+).*/\1/p' $(MODEL_DIR)/$$unit.lib | head -n 1); \
+	    test -n "$$model_area" || { echo "synth: no area in $(MODEL_DIR)/$$unit.lib"; status=1; }; \
+	    echo "$$count x $$(cat $(FULL_DIR)/$$unit$(FULL_SUFFIX)/summary.txt), model area $$model_area" >> $$out; \
 	done; \
 	echo "1 x $$(cat $(TOP_DIR)/summary.txt) (units as models)" >> $$out; \
 	awk '{ n = $$1; slack = $$5; cells += n * $$7; regs += n * $$9; macros += n * $$11; area += n * $$14; \
-	       if ($$3 ~ /^flo_top/) { cells -= boxes; area -= box_area } else { boxes += n; box_area += n * $$14 } \
+	       if ($$3 ~ /^flo_top/) { cells -= boxes; area -= box_area } else { boxes += n; box_area += n * $$NF } \
 	       if (slack < worst || NR == 1) worst = slack } \
 	     END { printf "whole design: worst slack %d ps, %d cells, %d registers, %d macros, area %.0f um2\n", \
 	           worst, cells, regs, macros, area; exit worst < 0 }' $$out >> $$out || status=1; \
