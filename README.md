@@ -168,6 +168,10 @@ cycle between flo_egress and flo_om included.
 
 The whole design is synthesized in two levels, each repeated unit once and
 then the top level with those units as timing models (`tools/README.rst`).
+The models are written by OpenROAD's timer from each synthesized unit. The
+C(8,8,8) and C(4,4,4) tables below were measured with earlier models, built
+by a script of the team's own from the synthesis estimate, and have not been
+run with the new ones.
 At C(8,8,8) with four classes it misses the clock by 30 ps in flo_im_disp,
 on the path from the `cm_enable` input to a free-queue register of the
 candidate stage. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
@@ -189,19 +193,18 @@ dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
 Measured by `make synth`. The top level's area includes the units' models,
 and its worst path runs from `rd_class` of a flo_om to its flo_egress.
 
-At C(2,2,2) with two classes it met the clock,
-in 5.5 minutes of wall time beside other jobs and 0.44 GB at most:
+At C(2,2,2) with two classes it met the clock, with 0.44 GB at most:
 
 | Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
 | flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
-| flo_im_buf | 2 | 102 | 45,214 | 7,731 | 12 | 39,439 |
-| flo_im_disp | 2 | 55 | 8,804 | 1,415 | 0 | 1,109 |
+| flo_im_buf | 2 | 234 | 45,495 | 7,774 | 12 | 39,469 |
+| flo_im_disp | 2 | 566 | 9,353 | 1,487 | 0 | 1,175 |
 | flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
 | flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
 | flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
-| top level, units as models | 1 | 23 | 19,031 | 3,664 | 0 | 2,595 |
-| whole design | | 4 | 338,037 | 64,736 | 168 | 250,290 |
+| top level, units as models | 1 | 9 | 18,997 | 3,664 | 0 | 2,593 |
+| whole design | | 4 | 339,663 | 64,966 | 168 | 250,480 |
 
 Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2"`.
 At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
@@ -307,6 +310,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. Not built, no test. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. Neither is tested. |
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
+| Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | `flo_om` fails slew in layout and `flo_im_buf` has no layout on the current constraints | The hold failures of both (-379.4 and -161.5 ps at WC) came from timing the ports against a clock of 180 ps where the units' own trees reach their registers at 392 to 836 ps. With the ports on the unit's own tree, flo_om meets hold (29.2 / 13.0 ps) and setup, and fails the check on 19 nets whose slew after routing exceeds the 320 ps limit by up to 168 ps. flo_im_buf stopped in global routing for congestion in its one run with the new constraints. |
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. |
