@@ -254,18 +254,17 @@ global routing.
 | flo_regs | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | pass | proved |
 | flo_credit | 4,508 | 1,546.1 / 1,665.1 | 26.1 / 18.9 | pass | proved |
 | flo_fence | 478 | 795.1 / 897.1 | 47.6 / 20.7 | pass | proved |
-| flo_stats (earlier RTL and constraints) | 117,051 | 658.9 / 1,170.2 | 48.1 / 18.9 | pass | proved |
+| flo_stats | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | pass | proved |
 | flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
 | flo_cm | | | | not run | not run |
 
-Every row above flo_stats was laid out on this tree with the current
+Every row above flo_im_disp was laid out on this tree with the current
 constraints, and each proof ran on that row's routed netlist against the RTL
-in one step (`make equiv PNR_TOP=unit`, under a minute each and under 1 GB).
+in one step (`make equiv PNR_TOP=unit`, at most 75 s and 1.3 GB).
 Router DRC and antenna counts were 0 in every row that finished. Where the
 RTL of a unit changes after these runs, its row holds for the earlier RTL.
-flo_stats and flo_cm were not laid out again, because a layout over 3 GB
-takes the build machine alone, and the full-size simulations held it for
-most of the time.
+flo_cm was not laid out again, because a layout over 3 GB takes the build
+machine alone, and the full-size simulations held it for most of the time.
 
 flo_om now meets hold at both corners, and fails the layout check on 19
 nets of buffers that repair inserted, whose slew after detailed routing is
