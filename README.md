@@ -264,18 +264,21 @@ global routing.
 |---|---|---|---|---|---|
 | flo_ingress | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | pass | proved |
 | flo_egress | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | pass | proved |
-| flo_om | 684,791 | 374.6 / 700.9 | 29.2 / 13.0 | fails slew (19 nets) | not run |
+| flo_om (before the exact drops and the repair of lost returns) | 684,791 | 374.6 / 700.9 | 29.2 / 13.0 | fails slew (19 nets) | not run |
 | flo_im_buf | | | | no result, global routing failed for congestion | not run |
 | flo_regs | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | pass | proved |
-| flo_credit | 4,508 | 1,546.1 / 1,665.1 | 26.1 / 18.9 | pass | proved |
-| flo_fence | 478 | 795.1 / 897.1 | 47.6 / 20.7 | pass | proved |
+| flo_credit (before the exact drops and the repair of lost returns) | 4,508 | 1,546.1 / 1,665.1 | 26.1 / 18.9 | pass | proved |
+| flo_fence (before the exact drops and the repair of lost returns) | 478 | 795.1 / 897.1 | 47.6 / 20.7 | pass | proved |
 | flo_stats | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | pass | proved |
 | flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
 | flo_cm | | | | not run | not run |
 
-Every row above flo_im_disp was laid out on this tree with the current
-constraints, and each proof ran on that row's routed netlist against the RTL
-in one step (`make equiv PNR_TOP=unit`, at most 75 s and 1.3 GB).
+Every row above flo_im_disp was laid out with the current constraints, and
+each proof ran on that row's routed netlist against the RTL in one step
+(`make equiv PNR_TOP=unit`, at most 75 s and 1.3 GB). flo_om, flo_credit and
+flo_fence were laid out on their RTL before the exact drops of cells with bad
+control words and the repair of lost returns were merged, and have not been
+laid out since.
 Router DRC and antenna counts were 0 in every row that finished. Where the
 RTL of a unit changes after these runs, its row holds for the earlier RTL.
 flo_cm was not laid out again, because a layout over 3 GB takes the build
