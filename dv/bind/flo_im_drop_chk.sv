@@ -62,6 +62,9 @@ module flo_im_drop_chk #(
 
 endmodule
 
+// The coverage build leaves this checker out, because Verilator cannot link
+// its upward names into the unit. Every simulator run of the tests binds it.
+`ifndef FLO_COVERAGE_BUILD
 bind flo_im_drop flo_im_drop_chk #(
     .MOD_PORTS(MOD_PORTS),
     .CENTERS  (CENTERS),
@@ -71,3 +74,4 @@ bind flo_im_drop flo_im_drop_chk #(
     .clk(clk),
     .rst(rst)
 );
+`endif

@@ -122,6 +122,9 @@ module flo_om_bank_inv #(
 
 endmodule
 
+// The coverage build leaves this checker out, because Verilator cannot link
+// its upward names into the unit. Every simulator run of the tests binds it.
+`ifndef FLO_COVERAGE_BUILD
 bind flo_om flo_om_bank_inv #(
     .MOD_PORTS (MOD_PORTS),
     .CENTERS   (CENTERS),
@@ -138,3 +141,4 @@ bind flo_om flo_om_bank_inv #(
     .req_addr    (req_addr),
     .link_class  (link_class)
 );
+`endif
