@@ -69,7 +69,7 @@ targets:
 | `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/README.rst`) |
 
-`.ci/run` in a fresh clone took 32 minutes on eight cores, of which the lint of the full-size units takes about 8 (`flo_stats` alone 454 s). Its targets took about an hour on two cores (`dv/tests/README.rst`, CI run time).
+In the last fresh clone on eight cores, `.ci/run` passed lint, test (122 passed, with the listed known issues failing as listed) and elab in 32 minutes, and then stopped on the coverage build, which could not link two checkers. After the fix, `make coverage formal mutants JOBS=8` passed in a fresh clone in 8 minutes: 93.1% of lines, 94.2% of branches and 32 of 32 cover points, every formal job, and 36 of 36 mutant rows. The whole `.ci/run` has not been repeated since. Its targets took about an hour on two cores before the 36 containment, isolation and rate tests joined the `ci` list (`dv/tests/README.rst`, CI run time). Those 36 tests summed to 58 minutes of test time in this run (147 minutes for all tests), which adds an estimated 30 minutes on two cores, so an estimated 90 minutes in all, inside the two-hour limit but not timed.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, undecided),
@@ -149,7 +149,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.6% of lines (369 of 386), 96.2% of branches (631 of 656), 32 of 32 cover points, 219 s with eight jobs | 90% | `make coverage`, in the last CI run |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.1% of lines (391 of 420), 94.2% of branches (669 of 710), 32 of 32 cover points, 278 s with eight jobs | 90% | `make coverage` in a fresh clone |
 | formal proofs at C(2,2,2), two classes (egress four) | 11 properties pass, 5 of them bounded at 10 to 16 cycles; egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, both by k-induction; 187 s with two jobs | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
@@ -336,6 +336,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. |
 | Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
+| Two checkers are left out of the coverage build | Verilator cannot link the upward names of `flo_om_bank_inv` and `flo_im_drop_chk`, so `make coverage` builds without them (`FLO_COVERAGE_BUILD`). They are bound in every `make test` run in the simulator. Passing their signals through the bind, as the other checkers do, would bring them back. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. The slot monitor (`dv/bind/flo_slot_mon.sv`) puts the loss of `uniform` in the matching: 5.1% of IM link slots stay idle while every bank that could use them is matched to another link, and 0.54% are dropped by the correction or lost in the class-0 pass. Credit costs nothing (0.02%). |
