@@ -22,6 +22,7 @@ module flo_im_adm (
   parameter UPSTREAM_LAG = 2;
 
   `include "flo_defs.vh"
+  `include "flo_queue_tables.vh"
 
   localparam integer AVAIL_MARGIN = (UPSTREAM_LAG + AVAIL_LAG + 1) / 2;
   localparam COUNT_W = $clog2(IM_CLASS_SHARE + 2);
@@ -88,22 +89,6 @@ module flo_im_adm (
   genvar q;
   genvar p;
 
-  // class of every queue, as a constant table
-  function [QUEUES*CLASS_W-1:0] class_table;
-    input integer unused;
-    integer index;
-    integer b;
-    begin
-      for (index = 0; index < QUEUES; index = index + 1) begin
-        for (b = 0; b < CLASS_W; b = b + 1) begin
-          class_table[index*CLASS_W+b] = ((index % CLASSES) >> b) % 2 != 0;
-        end
-      end
-    end
-  endfunction
-
-  localparam [QUEUES*CLASS_W-1:0] QUEUE_CLASS = class_table(0);
-
   // caps limited to the class share
   assign loc_cap_eff = (loc_cap < SHARE_CAP) ? loc_cap : SHARE_CAP;
 
@@ -116,9 +101,9 @@ module flo_im_adm (
 
   // admission
   assign adm_count = count_reg[adm_queue];
-  assign adm_class = QUEUE_CLASS[adm_queue*CLASS_W+:CLASS_W];
+  assign adm_class = QUEUE_CLASS[adm_queue*CTL_CLASS_W+:CLASS_W];
   assign rel_count = count_reg[rel_queue];
-  assign rel_class = QUEUE_CLASS[rel_queue*CLASS_W+:CLASS_W];
+  assign rel_class = QUEUE_CLASS[rel_queue*CTL_CLASS_W+:CLASS_W];
 
   assign adm_moved = moved_reg[adm_queue] || moved_last_reg[adm_queue];
 

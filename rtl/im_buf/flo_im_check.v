@@ -18,6 +18,7 @@ module flo_im_check (
   parameter MODULE_INDEX = 0;
 
   `include "flo_defs.vh"
+  `include "flo_queue_tables.vh"
 
   localparam CELL_WORDS = 2 * BEAT_WORDS;
   localparam integer BANK_INT = BANK;
@@ -50,42 +51,9 @@ module flo_im_check (
 
   genvar w;
 
-  // destination and class of every queue, as constant tables
-  function [QUEUES*CTL_DEST_W-1:0] dest_table;
-    input integer unused;
-    integer q;
-    integer b;
-    begin
-      dest_table = {(QUEUES * CTL_DEST_W) {1'b0}};
-      for (q = 0; q < UC_QUEUES; q = q + 1) begin
-        for (b = 0; b < CTL_DEST_W; b = b + 1) begin
-          dest_table[q*CTL_DEST_W+b] = ((q / CLASSES) >> b) % 2 != 0;
-        end
-      end
-    end
-  endfunction
-
-  function [QUEUES*CTL_CLASS_W-1:0] class_table;
-    input integer unused;
-    integer q;
-    integer b;
-    begin
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        for (b = 0; b < CTL_CLASS_W; b = b + 1) begin
-          class_table[q*CTL_CLASS_W+b] = ((q % CLASSES) >> b) % 2 != 0;
-        end
-      end
-    end
-  endfunction
-
-  localparam [QUEUES*CTL_DEST_W-1:0] DEST_TABLE = dest_table(0);
-  localparam [QUEUES*CTL_CLASS_W-1:0] CLASS_TABLE = class_table(0);
-  localparam integer UC_INT = UC_QUEUES;
-  localparam [QUEUE_W-1:0] FIRST_MC = UC_INT[QUEUE_W-1:0];
-
-  assign queue_dest  = DEST_TABLE[in_queue*CTL_DEST_W+:CTL_DEST_W];
-  assign queue_class = CLASS_TABLE[in_queue*CTL_CLASS_W+:CTL_CLASS_W];
-  assign queue_mc    = in_queue >= FIRST_MC;
+  assign queue_dest  = QUEUE_DEST[in_queue*CTL_DEST_W+:CTL_DEST_W];
+  assign queue_class = QUEUE_CLASS[in_queue*CTL_CLASS_W+:CTL_CLASS_W];
+  assign queue_mc    = in_queue >= FIRST_MC_QUEUE;
 
   // data words, corrected and encoded again
   generate

@@ -23,6 +23,7 @@ module flo_im_drop #(
 );
 
   `include "flo_defs.vh"
+  `include "flo_queue_tables.vh"
 
   // Stage k of the log holds the grant of k + 1 cycles ago. A double error in
   // the bank shows with stage LOCAL_TAP, and a drop notice from the center
@@ -52,40 +53,6 @@ module flo_im_drop #(
   output wire [CENTERS-1:0] drop_vld;
   output wire [CENTERS*PORT_W-1:0] drop_port;
   output wire [CENTERS*CLASS_W-1:0] drop_class;
-
-  // queue index to destination and class
-  function [QUEUES*CTL_DEST_W-1:0] dest_table;
-    input integer unused;
-    integer q;
-    integer b;
-    begin
-      dest_table = {(QUEUES * CTL_DEST_W) {1'b0}};
-      for (q = 0; q < UC_QUEUES; q = q + 1) begin
-        for (b = 0; b < CTL_DEST_W; b = b + 1) begin
-          dest_table[q*CTL_DEST_W+b] = ((q / CLASSES) >> b) % 2 != 0;
-        end
-      end
-    end
-  endfunction
-
-  function [QUEUES*CLASS_W-1:0] class_table;
-    input integer unused;
-    integer q;
-    integer b;
-    begin
-      class_table = {(QUEUES * CLASS_W) {1'b0}};
-      for (q = 0; q < QUEUES; q = q + 1) begin
-        for (b = 0; b < CLASS_W; b = b + 1) begin
-          class_table[q*CLASS_W+b] = ((q % CLASSES) >> b) % 2 != 0;
-        end
-      end
-    end
-  endfunction
-
-  localparam [QUEUES*CTL_DEST_W-1:0] DEST_TABLE = dest_table(0);
-  localparam [QUEUES*CLASS_W-1:0] CLASS_TABLE = class_table(0);
-  localparam integer UC_INT = UC_QUEUES;
-  localparam [QUEUE_W-1:0] FIRST_MC = UC_INT[QUEUE_W-1:0];
 
   // network returns
   wire [LANES-1:0] net_vld;
@@ -151,9 +118,9 @@ module flo_im_drop #(
         for (b = 0; b < MOD_PORTS; b = b + 1) begin
           if (gnt_vld[b] && gnt_link[b*CM_W+:CM_W] == link[CM_W-1:0]) begin
             entry_vld = 1'b1;
-            entry[0+:CTL_DEST_W] = DEST_TABLE[gnt_queue[b*QUEUE_W+:QUEUE_W]*CTL_DEST_W+:CTL_DEST_W];
-            entry[E_MC] = gnt_queue[b*QUEUE_W+:QUEUE_W] >= FIRST_MC;
-            entry[E_CLASS+:CLASS_W] = CLASS_TABLE[gnt_queue[b*QUEUE_W+:QUEUE_W]*CLASS_W+:CLASS_W];
+            entry[0+:CTL_DEST_W] = QUEUE_DEST[gnt_queue[b*QUEUE_W+:QUEUE_W]*CTL_DEST_W+:CTL_DEST_W];
+            entry[E_MC] = gnt_queue[b*QUEUE_W+:QUEUE_W] >= FIRST_MC_QUEUE;
+            entry[E_CLASS+:CLASS_W] = QUEUE_CLASS[gnt_queue[b*QUEUE_W+:QUEUE_W]*CTL_CLASS_W+:CLASS_W];
             entry[E_SRC+:IN_W] = b[IN_W-1:0];
             entry[E_OMS+:MODULES] = gnt_omset[b*MODULES+:MODULES];
           end
