@@ -23,7 +23,7 @@ FILELIST = "dv/coverage/cov.f"
 TIMEOUT_S = 1200
 BUILD_OPTIONS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "-Wno-fatal", "-Wno-lint", "-Wno-style", "+incdir+rtl/include", "+define+FLO_COVERAGE_BUILD",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style", "+incdir+rtl/include",
     "--top-module", "flo_tb", "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 

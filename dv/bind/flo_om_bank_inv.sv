@@ -4,7 +4,10 @@ module flo_om_bank_inv #(
     parameter int MODULES    = 8,
     parameter int CLASSES    = 4,
     parameter int ADDR_BITS  = 5,
-    parameter int CLASS_BITS = 2
+    parameter int CLASS_BITS = 2,
+    parameter int DEPTH      = 32,
+    parameter int COUNT_BITS = 6,
+    parameter int TAG_BITS   = 16
 ) (
     input logic clk,
     input logic rst,
@@ -12,7 +15,13 @@ module flo_om_bank_inv #(
     input logic [CENTERS*MOD_PORTS-1:0] bank_we,
     input logic [CENTERS*MOD_PORTS*ADDR_BITS-1:0] bank_wr_addr,
     input logic [MOD_PORTS*ADDR_BITS-1:0] req_addr,
-    input logic [CENTERS*CLASS_BITS-1:0] link_class
+    input logic [CENTERS*CLASS_BITS-1:0] link_class,
+    input logic phase,
+    input logic [CENTERS*MOD_PORTS*DEPTH-1:0] bank_used,
+    input logic [CENTERS*MOD_PORTS-1:0] bank_full,
+    input logic [MOD_PORTS*CLASSES*COUNT_BITS-1:0] tag_count,
+    input logic [MOD_PORTS*CLASSES*TAG_BITS-1:0] tag_head,
+    input logic [MOD_PORTS*CLASSES*CENTERS-1:0] push_vld
 );
 
   `include "flo_defs.vh"
@@ -31,12 +40,12 @@ module flo_om_bank_inv #(
   logic [MOD_PORTS-1:0] req_vld;
   logic state_bad;
 
-  localparam int TAG_COUNT_W = $clog2(CENTERS * (2 + OM_CLASS_SHARE) + 1);
-  localparam int TAG_W = CM_W + OM_ADDR_W + HDR_LEN_W + 1;
+  localparam int TAG_COUNT_W = COUNT_BITS;
+  localparam int TAG_W = TAG_BITS;
 
-  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_port
-    assign req_class[a] = flo_om.g_port[a].req_class_reg;
-    assign req_vld[a]   = flo_om.g_port[a].req_vld_reg;
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_request
+    assign req_class[a] = g_port[a].req_class_reg;
+    assign req_vld[a]   = g_port[a].req_vld_reg;
   end
 
   // bank maps, free addresses and tag FIFOs against the stored cells, the
@@ -44,21 +53,21 @@ module flo_om_bank_inv #(
   // cycle's update: cells of a (port, class) are popped and awaiting release,
   // then queued as tags, then written with their tag push pending
   function automatic logic state_ok();
-    state_ok = flo_om.bank_used == in_use;
-    if (flo_om.phase_reg == PHASE_WRITE) begin
+    state_ok = bank_used == in_use;
+    if (phase == PHASE_WRITE) begin
       for (int b = 0; b < BANKS; b++) begin
         automatic int addr = bank_wr_addr[b*OM_ADDR_W+:OM_ADDR_W];
-        if (flo_om.bank_full[b] != (&in_use[b])) state_ok = 1'b0;
-        if (!flo_om.bank_full[b] && in_use[b][addr]) state_ok = 1'b0;
+        if (bank_full[b] != (&in_use[b])) state_ok = 1'b0;
+        if (!bank_full[b] && in_use[b][addr]) state_ok = 1'b0;
       end
     end
     for (int q = 0; q < QUEUES_OUT; q++) begin
       automatic int a = q / CLASSES;
       automatic int releasing = req_vld[a] && (req_class[a] == q % CLASSES);
       automatic int pushing = 0;
-      automatic int count = flo_om.tag_count[q*TAG_COUNT_W+:TAG_COUNT_W];
-      automatic logic [TAG_W-1:0] head = flo_om.tag_head[q*TAG_W+:TAG_W];
-      for (int j = 0; j < CENTERS; j++) pushing += flo_om.push_vld_reg[q*CENTERS+j];
+      automatic int count = tag_count[q*TAG_COUNT_W+:TAG_COUNT_W];
+      automatic logic [TAG_W-1:0] head = tag_head[q*TAG_W+:TAG_W];
+      for (int j = 0; j < CENTERS; j++) pushing += push_vld[q*CENTERS+j];
       if (count != cells[q].size() - pushing - releasing) state_ok = 1'b0;
       else if (count != 0 && cells[q][releasing] != head[CM_W-1:0] * OM_DEPTH
           + head[CM_W+:OM_ADDR_W])
@@ -122,16 +131,16 @@ module flo_om_bank_inv #(
 
 endmodule
 
-// The coverage build leaves this checker out, because Verilator cannot link
-// its upward names into the unit. Every simulator run of the tests binds it.
-`ifndef FLO_COVERAGE_BUILD
 bind flo_om flo_om_bank_inv #(
     .MOD_PORTS (MOD_PORTS),
     .CENTERS   (CENTERS),
     .MODULES   (MODULES),
     .CLASSES   (CLASSES),
     .ADDR_BITS (OM_ADDR_W),
-    .CLASS_BITS(CLASS_W)
+    .CLASS_BITS(CLASS_W),
+    .DEPTH     (OM_DEPTH),
+    .COUNT_BITS(TAG_COUNT_W),
+    .TAG_BITS  (TAG_W)
 ) u_flo_om_bank_inv (
     .clk         (clk),
     .rst         (rst),
@@ -139,6 +148,11 @@ bind flo_om flo_om_bank_inv #(
     .bank_we     (bank_we),
     .bank_wr_addr(bank_wr_addr),
     .req_addr    (req_addr),
-    .link_class  (link_class)
+    .link_class  (link_class),
+    .phase       (phase_reg),
+    .bank_used   (bank_used),
+    .bank_full   (bank_full),
+    .tag_count   (tag_count),
+    .tag_head    (tag_head),
+    .push_vld    (push_vld_reg)
 );
-`endif
