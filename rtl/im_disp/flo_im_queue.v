@@ -104,11 +104,11 @@ module flo_im_queue #(
       wire [QUEUE_W-1:0] hq = hold_queue[a*QUEUE_W+:QUEUE_W];
       wire [CM_W-1:0] tl = take_link[a*CM_W+:CM_W];
       wire [INFLIGHT_W-1:0] copies;
-      wire [CLASS_W-1:0] take_class = tq[CLASS_W-1:0];
 
       // head cell member modules of each multicast queue
       genvar p;
       wire [CLASSES*MODULES-1:0] heads;
+      wire [CLASSES*MODULES-1:0] take_heads;
       for (p = 0; p < CLASSES; p = p + 1) begin : g_omset
         wire empty_unused;
         wire full_unused;
@@ -129,9 +129,14 @@ module flo_im_queue #(
             .full     (full_unused),
             .count    (count_unused)
         );
+        assign take_heads[p*MODULES+:MODULES] = (tq == MC_QUEUE) ? heads[p*MODULES+:MODULES] : {MODULES{1'b0}};
       end
       assign mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES] = heads;
-      assign copies = (tq >= UC_BASE) ? count_ones(heads[take_class*MODULES+:MODULES]) : 1;
+
+      // Match the taken queue against each multicast queue. The low bits of
+      // its number give the class only when the unicast queue count is a
+      // multiple of 2**CLASS_W, which three classes break.
+      assign copies = (tq >= UC_BASE) ? count_ones(or_classes(take_heads)) : 1;
 
       // status of this bank, gathered before it joins the others
       wire [QUEUES-1:0] nonempty;
@@ -222,6 +227,15 @@ module flo_im_queue #(
   endgenerate
 
   assign fatal = |fault;
+
+  function automatic [MODULES-1:0] or_classes;
+    input [CLASSES*MODULES-1:0] sets;
+    integer i;
+    begin
+      or_classes = {MODULES{1'b0}};
+      for (i = 0; i < CLASSES; i = i + 1) or_classes = or_classes | sets[i*MODULES+:MODULES];
+    end
+  endfunction
 
   function automatic [INFLIGHT_W-1:0] count_ones;
     input [MODULES-1:0] bits;
