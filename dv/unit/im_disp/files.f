@@ -4,3 +4,4 @@ dv/bind/flo_im_disp_chk.sv
 dv/unit/im_disp/tb_flo_im_disp.sv
 dv/unit/im_disp/tb_flo_im_disp_m8.sv
 dv/unit/im_disp/tb_flo_im_disp_m16.sv
+dv/unit/im_disp/tb_flo_im_disp_odd.sv

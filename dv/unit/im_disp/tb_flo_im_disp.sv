@@ -812,17 +812,20 @@ module tb_flo_im_disp;
     enq_omset = '0;
     ret_payload = '0;
     errors = 0;
-    test_zero_load();
-    test_return_latency();
-    test_line_rate();
-    test_class0_vs_bulk();
-    test_pinned_free();
-    test_placement();
-    test_hold();
-    test_location_sum();
-    test_stalled_link();
-    test_repeat_queue();
-    test_fence();
+    // the directed tests name ports and classes that odd sizes lack
+    if (!$test$plusargs("random")) begin
+      test_zero_load();
+      test_return_latency();
+      test_line_rate();
+      test_class0_vs_bulk();
+      test_pinned_free();
+      test_placement();
+      test_hold();
+      test_location_sum();
+      test_stalled_link();
+      test_repeat_queue();
+      test_fence();
+    end
     // the larger builds run the directed tests only, to keep the run short
     if (!$test$plusargs("directed")) begin
       test_random(0, 3000, 0);
