@@ -468,6 +468,12 @@ avoids its old CM at its next placement. A free queue that has waited
 ahead of the pinned queues of its class, and its grant still needs the
 correction's confirmation.
 
+The bank rotation, the tie order of the links and the round-robin pointers
+of each dispatcher start from values set by its IM number. The number comes
+in on the input ``module_id``, tied to a constant in ``flo_top``, and not as a
+parameter, so the r dispatchers are one module for the simulator, lint and
+synthesis.
+
 The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``,
 ``make model``) with one IM of two banks, two CMs, one port and one class, and
 CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool

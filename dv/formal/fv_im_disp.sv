@@ -57,6 +57,7 @@ module fv_im_disp #(
   ) u_disp (
       .clk         (clk),
       .rst         (rst),
+      .module_id   ({MOD_W{1'b0}}),
       .enq_vld     (enq_vld),
       .enq_queue   (enq_queue),
       .enq_omset   (enq_omset),

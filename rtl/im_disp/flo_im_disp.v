@@ -3,12 +3,12 @@ module flo_im_disp #(
     parameter CENTERS = 8,
     parameter MODULES = 8,
     parameter CLASSES = 4,
-    parameter MODULE_ID = 0,
     parameter HOLD_SLOTS = 5,
     parameter URGENT_SLOTS = 64
 ) (
     input  wire                                                           clk,
     input  wire                                                           rst,
+    input  wire [              ((MODULES > 1) ? $clog2(MODULES) : 1)-1:0] module_id,
     input  wire [                                          MOD_PORTS-1:0] enq_vld,
     input  wire [MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] enq_queue,
     input  wire [                                  MOD_PORTS*MODULES-1:0] enq_omset,
@@ -151,15 +151,26 @@ module flo_im_disp #(
   reg [CENTERS-1:0] en_b_reg;
   reg [CENTERS-1:0] en_c_reg;
   wire [CENTERS*CENTERS-1:0] rank;
-  localparam integer ROT_START_INT = MODULE_ID % MOD_PORTS;
-  localparam integer TIE_START_INT = (MODULE_ID * 3) % CENTERS;
   localparam integer ROT_LAST_INT = MOD_PORTS - 1;
   localparam integer TIE_LAST_INT = CENTERS - 1;
-  localparam [IN_W-1:0] ROT_START = ROT_START_INT[IN_W-1:0];
-  localparam [CM_W-1:0] TIE_START = TIE_START_INT[CM_W-1:0];
   localparam [IN_W-1:0] ROT_LAST = ROT_LAST_INT[IN_W-1:0];
   localparam [CM_W-1:0] TIE_LAST = TIE_LAST_INT[CM_W-1:0];
   localparam [CM_W:0] CENTERS_WIDE = CENTERS_INT[CM_W:0];
+
+  // round-robin starts of this module, looked up so that every instance is the same
+  reg [IN_W-1:0] rot_start;
+  reg [CM_W-1:0] tie_start;
+  integer mi;
+  always @* begin
+    rot_start = {IN_W{1'b0}};
+    tie_start = {CM_W{1'b0}};
+    for (mi = 0; mi < MODULES; mi = mi + 1) begin
+      if ({{(32 - MOD_W) {1'b0}}, module_id} == mi) begin
+        rot_start = rot_start_of(mi);
+        tie_start = tie_start_of(mi);
+      end
+    end
+  end
 
   genvar j;
   genvar k;
@@ -187,9 +198,9 @@ module flo_im_disp #(
 
   always @(posedge clk) begin
     if (rst) begin
-      rot_reg   <= ROT_START;
-      rot_a_reg <= ROT_START;
-      tie_reg   <= TIE_START;
+      rot_reg   <= rot_start;
+      rot_a_reg <= rot_start;
+      tie_reg   <= tie_start;
       rank_reg  <= {CENTERS * CENTERS{1'b0}};
       en_a_reg  <= {CENTERS{1'b0}};
       en_b_reg  <= {CENTERS{1'b0}};
@@ -520,10 +531,10 @@ module flo_im_disp #(
       turn_reg <= {CLASSES * IN_W{1'b0}};
       fatal <= 1'b0;
       for (r = 0; r < MOD_PORTS * CLASSES * CENTERS; r = r + 1) begin
-        pin_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_start(r);
+        pin_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r);
       end
       for (r = 0; r < MOD_PORTS * CLASSES; r = r + 1) begin
-        free_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_start(r * CENTERS + 1);
+        free_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r * CENTERS + 1);
       end
     end else begin
       gnt_vld <= take_vld;
@@ -580,14 +591,48 @@ module flo_im_disp #(
   endfunction
 
   function automatic [SLICE_W-1:0] pointer_start;
+    input integer module_index;
     input integer position;
     /* verilator lint_off UNUSEDSIGNAL */
     // the start is below SLICE, so its high bits are zero
     integer start;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      start = (MODULE_ID * 7 + position * 5) % SLICE;
+      start = (module_index * 7 + position * 5) % SLICE;
       pointer_start = start[SLICE_W-1:0];
+    end
+  endfunction
+
+  function automatic [SLICE_W-1:0] pointer_select;
+    input integer position;
+    integer i;
+    begin
+      pointer_select = {SLICE_W{1'b0}};
+      for (i = 0; i < MODULES; i = i + 1) begin
+        if ({{(32 - MOD_W) {1'b0}}, module_id} == i) pointer_select = pointer_start(i, position);
+      end
+    end
+  endfunction
+
+  function automatic [IN_W-1:0] rot_start_of;
+    input integer module_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer start;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      start = module_index % MOD_PORTS;
+      rot_start_of = start[IN_W-1:0];
+    end
+  endfunction
+
+  function automatic [CM_W-1:0] tie_start_of;
+    input integer module_index;
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer start;
+    /* verilator lint_on UNUSEDSIGNAL */
+    begin
+      start = (module_index * 3) % CENTERS;
+      tie_start_of = start[CM_W-1:0];
     end
   endfunction
 

@@ -212,6 +212,7 @@ module flo_top #(
   genvar im;
   generate
     for (im = 0; im < MODULES; im = im + 1) begin : g_im
+      localparam [MOD_W-1:0] IM_ID = im;
       wire [               MOD_PORTS-1:0] adm_vld;
       wire [       MOD_PORTS*QUEUE_W-1:0] adm_queue;
       wire [               MOD_PORTS-1:0] adm_ok;
@@ -326,11 +327,11 @@ module flo_top #(
           .MOD_PORTS(MOD_PORTS),
           .CENTERS  (CENTERS),
           .MODULES  (MODULES),
-          .CLASSES  (CLASSES),
-          .MODULE_ID(im)
+          .CLASSES  (CLASSES)
       ) u_im_disp (
           .clk         (clk),
           .rst         (rst),
+          .module_id   (IM_ID),
           .enq_vld     (enq_vld),
           .enq_queue   (enq_queue),
           .enq_omset   (enq_omset),

@@ -36,11 +36,11 @@ module tb_flo_im_disp;
       .MOD_PORTS(MOD_PORTS),
       .CENTERS  (CENTERS),
       .MODULES  (MODULES),
-      .CLASSES  (CLASSES),
-      .MODULE_ID(MODULE_ID)
+      .CLASSES  (CLASSES)
   ) dut (
       .clk         (clk),
       .rst         (rst),
+      .module_id   (MOD_W'(MODULE_ID)),
       .enq_vld     (enq_vld),
       .enq_queue   (enq_queue),
       .enq_omset   (enq_omset),
