@@ -326,10 +326,10 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
+| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. A build of the proposed fix, in which a bank whose class-0 grant was dropped offers the second pass its class-0 requests that the correction keeps, met `class0_free_queue` at 25 to 33 cycles and the review's case in a dispatcher unit test at 5 cycles, but lowered `uniform.c222` from 0.991 to 0.976 with the bank's bulk requests held back, and to 0.967 with them offered beside the class-0 requests, against 0.99. Offering every bank's kept class-0 requests first gave 0.976 as well. A passing test would have failed, so the fix was not merged. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. The fix (the urgent queue also asks for its other links in the free sub-pass) was built and unit-tested only on top of the location rule below, which was not merged, so the shipped dispatcher does not have it and no test covers the case. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. One port sending multicast at line rate reaches its members at 0.500 of line rate, and four ports of one input module together at 0.125 each (`multicast_rate`). Without pause, multicast held at this limit also slows a unicast flow of the same input in `pause_in_turn.multicast` and `pause_parked.multicast_only`, so the pause changes that flow by 9.4% and 1.37%. S10 is not tested. |
-| `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
+| `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. A build that registers `cm_enable` at the dispatcher's input, with the fence's guard interval at 17 cycles and the models and documents moved with it, met the clock at m = 8 with 48 ps to spare, and missed by 252 ps at m = 12 and by 921 ps at m = 16 (`make synth SYN_TOP=flo_im_disp`, with `SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes, all three with the class-0 retry of the row above built in). At m = 12 and 16 the worst path runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers, and at m = 16 the `resync` input to the credit totals misses by 609 ps as well. With the retry built in, every fence, containment and repair test passed, but without it `fence` fell from 0.971 to 0.964 of offered (0.97 required), so the register was not merged. Choosing the granted queue for every level and link on its own and ORing the results gave -5,692 ps at m = 16, because synthesis kept the ORs as one chain. Each pass still chains two wavefronts of m steps in one cycle, and the pipeline with a slot more at m = 16 and one more cell in the CM class share and `CM_LOC_CAP` is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | `flo_om` fails slew in layout and `flo_im_buf` has no layout on the current constraints | The hold failures of both (-379.4 and -161.5 ps at WC) came from timing the ports against a clock of 180 ps where the units' own trees reach their registers at 392 to 836 ps. With the ports on the unit's own tree, flo_om meets hold (29.2 / 13.0 ps) and setup, and fails the check on 19 nets whose slew after routing exceeds the 320 ps limit by up to 168 ps. flo_im_buf stopped in global routing for congestion in its one run with the new constraints. |
