@@ -287,8 +287,12 @@ with that OM's slice of the member bitmap, and on write again in the OM, one
 copy per member port. The IM counts one copy per OM in the queue's count,
 which serves as the fan-out counter. Multicast of one class at each IM and at
 each CM output is served by a turn pointer, and the queue holding the turn
-keeps it until its cell goes, so multicast cannot starve. A paused member
-holds back multicast of its own class only.
+keeps it until its cell goes, so multicast cannot starve. The dispatcher reads
+the next slot's candidates before the turn moves, so the holder offers the
+cell after its head in that slot as well. One port can thus send multicast at
+line rate, and the ports of an IM that send multicast of one class take two
+slots each in turn. A paused member holds back multicast of its own class
+only.
 
 Errors
 ------
@@ -441,8 +445,12 @@ D      read    Updates the pin table, the queue counts and the credit
 Stage A reads the tables before the grants of the matching in stage D are
 written, so that matching is the only one the correction must cover. A
 candidate that is the queue its bank was granted in stage D is kept only if
-the queue has a second cell and the link is the same (unicast only, because a
-multicast queue must wait for its next head cell). A candidate whose CM
+the queue has a second cell and the link is the same. For a multicast queue
+the second cell is the one after the head, which has its own OM set. Stage A
+therefore also reads the OM set of that cell and its room on every link,
+assuming that the head goes there, which needs two cells in each crosspoint
+bank that both cells write. A kept candidate is granted with that set. A
+candidate whose CM
 location took a cell on the same link in stage D (same CM and OM) is kept only
 if the location has credit for two cells.
 

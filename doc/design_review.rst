@@ -227,13 +227,17 @@ now in the design or the reason for none, and the test or run that covers it.
        the IM together, although the ingress can look up one multicast cell
        per port per slot.
      - minor
-     - The requirements give no multicast rate, so the limit must at least
-       be stated in the interface specification. To lift it, stage A moves
-       the turn past a holder that it offers and keeps the OM set of the
-       next head cell, so that a second grant can be confirmed.
+     - Stage A also reads the OM set of the cell after the head of each
+       multicast queue and its room on every link, so that the correction
+       confirms a second grant of the queue in the next slot and the grant
+       carries that set. The turn is kept as it was. Its holder offers the
+       cell after its head in the slot after its grant, because that slot's
+       candidates are read before the turn moves. The rate of an IM and
+       class is stated in the interface specification.
      - top-level test ``multicast_rate`` at C(4,4,4): one port sending
-       multicast at line rate reaches every member at 0.500 of line rate
-       (known issue), and four ports of one IM together at 0.125 each
+       multicast at line rate reaches every member at 1.000 of line rate,
+       and four ports of one IM at 0.248 to 0.252 each (0.500 and 0.125
+       before the change)
    * - S10
      - Stage D grants a class-1 multicast cell of IM 0 on CM 1 to OMs 1
        and 2, which takes the last class-1 pool cell of crosspoint bank
@@ -355,8 +359,9 @@ now in the design or the reason for none, and the test or run that covers it.
        against 1.001 without pause and 0.153 with the per-bank cap before
        the change. With two pairs it delivered 1.000. Top-level tests
        ``pause_parked.three`` (39.8% change) and, with a parked multicast
-       location as in D3, ``pause_parked.multicast`` (42.7%) fail on the
-       current RTL and are listed
+       location as in D3, ``pause_parked.multicast`` (74.9%, 42.7% while
+       S9 held multicast to half of line rate) fail on the current RTL and
+       are listed
    * - S15
      - The class-2 multicast queues of the eight inputs of IM 0 are pinned
        to CMs 0 to 7 and send to a group of ports 8 and 40, and pair
@@ -371,10 +376,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - State in the design manual and at ``CM_LOC_CAP`` that the sum covers
        the multicast location of each (IM, OM, class) as well.
-     - top-level test ``pause_parked.multicast_only`` at C(4,4,4), which
-       fails with a 1.37% change (known issue). The flow is slower in the
-       run without pause, where multicast of its input is held to the rate
-       of S9, so the test measures S15 only once S9 is lifted
+     - top-level test ``pause_parked.multicast_only`` at C(4,4,4), 0.000%
+       change. It failed with 1.37% while S9 held multicast of the input to
+       half of line rate in the run without pause
    * - S16
      - At imbalance factor 1 every input of IM b sends one flow, in all four
        classes, to its own output of OM b, so the n banks need n distinct

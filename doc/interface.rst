@@ -239,6 +239,14 @@ the pause lasts, multicast cells of that class can stall for every member,
 because a cell leaves a stage only when all its members have room, while
 unicast and the multicast of other classes are not affected.
 
+One port can send multicast of one class at line rate to every member. The
+ports of an IM that send multicast of the same class share that rate, one
+cell per slot for the IM and class, because a turn per class lets one port
+at a time offer its multicast queue. With four ports of IM 0 at C(4,4,4)
+each sending class-1 multicast at line rate to its own group of four members,
+every port reached its members at 0.248 to 0.252 of line rate (``make test``,
+``multicast_rate``), and one port alone reached all 16 members at 1.000.
+
 Fence and flush
 ---------------
 

@@ -264,12 +264,18 @@ module fv_im_disp #(
     end
   end
 
+  // member sets kept per multicast queue, and the cell after the head one entry on
+  localparam int OMSET_DEPTH = IM_CLASS_SHARE + 1;
   for (genvar a = 0; a < MOD_PORTS; a++) begin : g_members
     for (genvar p = 0; p < CLASSES; p++) begin : g_class
+      wire [31:0] wr = 32'(u_disp.u_queue.g_bank[a].g_omset[p].wr_ptr_reg);
+      wire [31:0] rd = 32'(u_disp.u_queue.g_bank[a].g_omset[p].rd_ptr_reg);
+      wire [31:0] after = 32'(u_disp.u_queue.g_bank[a].g_omset[p].after_ptr_reg);
       always_comb begin
         if (!rst) begin
-          a_member_count : assert (u_disp.u_queue.g_bank[a].g_omset[p].count_unused
-              == stored[a][UC_QUEUES+p]);
+          a_member_count : assert ((wr + OMSET_DEPTH - rd) % OMSET_DEPTH
+              == 32'(stored[a][UC_QUEUES+p]) % OMSET_DEPTH);
+          a_member_after : assert (after == (rd + 1) % OMSET_DEPTH);
         end
       end
     end

@@ -15,6 +15,7 @@ module flo_im_cand #(
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_avoid,
     input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
+    input  wire [                            CLASSES*MODULES-1:0] mc_after,
     input  wire [                                    CLASSES-1:0] mc_turn,
     input  wire [                            CENTERS*CENTERS-1:0] rank,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
@@ -36,7 +37,9 @@ module flo_im_cand #(
     output reg  [                            CLASSES*CENTERS-1:0] free_cred2_reg,
     output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
-    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg
+    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
+    output reg  [                            CLASSES*MODULES-1:0] after_oms_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] after_room_reg
 );
 
   `include "flo_defs.vh"
@@ -99,6 +102,23 @@ module flo_im_cand #(
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
         assign free_elig[e] = base[e] && free[e] && any_credit[e];
+      end
+
+      // Room for the multicast cell after the head on each link, if the head
+      // goes there in the slot before. A bank shared by both cells needs two.
+      wire [MODULES-1:0] next_omset = mc_after[p*MODULES+:MODULES];
+      wire [CENTERS-1:0] next_room;
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_next
+        wire [MODULES-1:0] cell_one = cred1_mc[(j*CLASSES+p)*MODULES+:MODULES];
+        wire [MODULES-1:0] cell_two = cred2_mc[(j*CLASSES+p)*MODULES+:MODULES];
+        assign next_room[j] = &((cell_two & omset) | (cell_one & ~omset) | ~next_omset);
+      end
+
+      always @(posedge clk) begin
+        if (load) begin
+          after_oms_reg[p*MODULES+:MODULES]  <= next_omset;
+          after_room_reg[p*CENTERS+:CENTERS] <= next_room;
+        end
       end
 
       // pinned queues, one pick per center module

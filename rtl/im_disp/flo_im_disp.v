@@ -65,6 +65,7 @@ module flo_im_disp #(
   wire [MOD_PORTS*QUEUES-1:0] q_avoid;
   wire [MOD_PORTS*QUEUES*CENTERS-1:0] q_pin;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_omset;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_after;
   wire [CENTERS*CLASSES*PORTS-1:0] cred1_uc;
   wire [CENTERS*CLASSES*PORTS-1:0] cred2_uc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred1_mc;
@@ -112,6 +113,7 @@ module flo_im_disp #(
       .q_avoid    (q_avoid),
       .q_pin      (q_pin),
       .mc_omset   (mc_omset),
+      .mc_after   (mc_after),
       .fatal      (queue_fatal)
   );
 
@@ -228,6 +230,8 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] after_oms;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] after_room;
 
   genvar a;
   genvar p;
@@ -255,6 +259,7 @@ module flo_im_disp #(
           .q_avoid       (q_avoid[a*QUEUES+:QUEUES]),
           .q_pin         (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
           .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
+          .mc_after      (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
           .mc_turn       (turn),
           .rank          (rank_reg),
           .cred1_uc      (cred1_uc),
@@ -276,7 +281,9 @@ module flo_im_disp #(
           .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
-          .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W])
+          .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .after_oms_reg (after_oms[AC*MODULES+:CLASSES*MODULES]),
+          .after_room_reg(after_room[AC*CENTERS+:CLASSES*CENTERS])
       );
     end
   endgenerate
@@ -332,6 +339,8 @@ module flo_im_disp #(
       .free_oms       (free_oms),
       .stall_vld      (stall_vld),
       .stall_idx      (stall_idx),
+      .after_oms      (after_oms),
+      .after_room     (after_room),
       .urgent         (urgent),
       .prev_vld       (c_vld),
       .prev_link      (c_link),

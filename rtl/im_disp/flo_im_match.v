@@ -25,6 +25,8 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx,
+    input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] after_oms,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] after_room,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] urgent,
     input  wire [                                            MOD_PORTS-1:0] prev_vld,
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] prev_link,
@@ -66,6 +68,7 @@ module flo_im_match #(
   wire [MOD_PORTS*CENTERS-1:0] free0_fix;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link;
   wire [MOD_PORTS*CLASSES-1:0] urgent_on;
+  wire [MOD_PORTS*CLASSES-1:0] mc_again;
 
   genvar a;
   genvar p;
@@ -94,19 +97,24 @@ module flo_im_match #(
         wire [SLICE_W-1:0] fidx = free_idx[AP*SLICE_W+:SLICE_W];
         wire free_same = prev_vld[a] && pclass == p && pidx == fidx;
         wire [CENTERS-1:0] free_fix;
+        assign mc_again[AP] = prev_vld[a] && pclass == p && pidx == MC_IDX;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
           localparam integer APJ = AP * CENTERS + j;
           wire [SLICE_W-1:0] idx = pin_idx[APJ*SLICE_W+:SLICE_W];
           wire pin_same = prev_vld[a] && pclass == p && pidx == idx;
           wire pin_hit = |(prev_link_oms[j*MODULES+:MODULES] & pin_oms[APJ*MODULES+:MODULES]);
           wire free_hit = |(prev_link_oms[j*MODULES+:MODULES] & free_oms[AP*MODULES+:MODULES]);
+          wire pin_room = (pin_same && idx == MC_IDX) ? after_room[APJ] :
+              !pin_hit || pin_cred2[APJ];
+          wire free_room = (free_same && fidx == MC_IDX) ? after_room[APJ] :
+              !free_hit || free_cred2[APJ];
 
-          // the same queue again needs a second cell on the same link, and
-          // multicast waits for its next head cell
-          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j
-              && idx != MC_IDX)) && (!pin_hit || pin_cred2[APJ]);
+          // the same queue again needs a second cell on the same link, which
+          // for multicast is the cell after the head, with its own member set
+          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
+              && pin_room;
           assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
-              && plink == j && fidx != MC_IDX)) && (!free_hit || free_cred2[APJ]);
+              && plink == j)) && free_room;
         end
 
         // a free queue that waited too long takes its least loaded link
@@ -292,9 +300,11 @@ module flo_im_match #(
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok_reg;
   reg [MOD_PORTS*CLASSES-1:0] urgent_reg;
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link_reg;
+  reg [MOD_PORTS*CLASSES-1:0] mc_again_reg;
 
   always @(posedge clk) begin
     if (load_b) begin
+      mc_again_reg <= mc_again;
       pin0_reg <= pin0_kept;
       free0_reg <= free0_kept;
       rows_reg <= rows_b | rows_back;
@@ -368,6 +378,25 @@ module flo_im_match #(
     end
   endgenerate
 
+  // member modules of each candidate, the cell after the head for a
+  // multicast queue granted in the slot before
+  wire [MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_cell_oms;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] free_cell_oms;
+  generate
+    for (a = 0; a < MOD_PORTS * CLASSES; a = a + 1) begin : g_cell_oms
+      wire [MODULES-1:0] next_oms = after_oms[a*MODULES+:MODULES];
+      wire free_next = mc_again_reg[a] && free_idx[a*SLICE_W+:SLICE_W] == MC_IDX;
+      assign free_cell_oms[a*MODULES+:MODULES] = free_next ? next_oms :
+          free_oms[a*MODULES+:MODULES];
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+        localparam integer AJ = a * CENTERS + j;
+        wire pin_next = mc_again_reg[a] && pin_idx[AJ*SLICE_W+:SLICE_W] == MC_IDX;
+        assign pin_cell_oms[AJ*MODULES+:MODULES] = pin_next ? next_oms :
+            pin_oms[AJ*MODULES+:MODULES];
+      end
+    end
+  endgenerate
+
   // granted queue of each bank
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_pick
@@ -434,10 +463,10 @@ module flo_im_match #(
         link_i = {{(32 - CM_W) {1'b0}}, link};
         if (is_free) begin
           idx = free_idx[(a*CLASSES+cls_i)*SLICE_W+:SLICE_W];
-          oms = free_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
+          oms = free_cell_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
         end else begin
           idx = pin_idx[((a*CLASSES+cls_i)*CENTERS+link_i)*SLICE_W+:SLICE_W];
-          oms = pin_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
+          oms = pin_cell_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
         end
 
         // stalled queue, highest class first

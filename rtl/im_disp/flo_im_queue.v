@@ -25,6 +25,7 @@ module flo_im_queue #(
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_avoid,
     output wire [MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_omset,
+    output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_after,
     output wire                                                             fatal
 );
 
@@ -38,6 +39,9 @@ module flo_im_queue #(
   localparam UC_HOT = MOD_PORTS * MOD_PORTS * CLASSES;
   localparam MC_HOT = MOD_PORTS * CLASSES;
   localparam OMSET_DEPTH = IM_CLASS_SHARE + 1;
+  localparam OMSET_PTR_W = $clog2(OMSET_DEPTH);
+  localparam integer OMSET_LAST_INT = OMSET_DEPTH - 1;
+  localparam [OMSET_PTR_W-1:0] OMSET_LAST = OMSET_LAST_INT[OMSET_PTR_W-1:0];
   localparam integer UC_INT = UC_QUEUES;
   localparam [QUEUE_W-1:0] UC_BASE = UC_INT[QUEUE_W-1:0];
 
@@ -106,31 +110,43 @@ module flo_im_queue #(
       wire [INFLIGHT_W-1:0] copies;
       wire [CLASS_W-1:0] take_class = tq[CLASS_W-1:0];
 
-      // head cell member modules of each multicast queue
+      // member modules of the head cell and of the cell after it, per multicast queue
       genvar p;
       wire [CLASSES*MODULES-1:0] heads;
+      wire [CLASSES*MODULES-1:0] seconds;
       for (p = 0; p < CLASSES; p = p + 1) begin : g_omset
-        wire empty_unused;
-        wire full_unused;
-        wire [$clog2(OMSET_DEPTH+1)-1:0] count_unused;
         localparam integer MC_INT = UC_QUEUES + p;
         localparam [QUEUE_W-1:0] MC_QUEUE = MC_INT[QUEUE_W-1:0];
-        flo_fifo #(
-            .WIDTH(MODULES),
-            .DEPTH(OMSET_DEPTH)
-        ) u_omset (
-            .clk      (clk),
-            .rst      (rst),
-            .push     (enq_vld[a] && eq == MC_QUEUE),
-            .push_data(enq_omset[a*MODULES+:MODULES]),
-            .pop      (take_vld[a] && tq == MC_QUEUE),
-            .pop_data (heads[p*MODULES+:MODULES]),
-            .empty    (empty_unused),
-            .full     (full_unused),
-            .count    (count_unused)
-        );
+        reg [MODULES-1:0] set_reg[0:OMSET_DEPTH-1];
+        reg [OMSET_PTR_W-1:0] wr_ptr_reg;
+        reg [OMSET_PTR_W-1:0] rd_ptr_reg;
+        reg [OMSET_PTR_W-1:0] after_ptr_reg;
+        wire push = enq_vld[a] && eq == MC_QUEUE;
+        wire pop = take_vld[a] && tq == MC_QUEUE;
+
+        always @(posedge clk) begin
+          if (rst) begin
+            wr_ptr_reg <= {OMSET_PTR_W{1'b0}};
+            rd_ptr_reg <= {OMSET_PTR_W{1'b0}};
+            after_ptr_reg <= {{(OMSET_PTR_W - 1) {1'b0}}, 1'b1};
+          end else begin
+            if (push) wr_ptr_reg <= omset_wrap(wr_ptr_reg);
+            if (pop) begin
+              rd_ptr_reg <= after_ptr_reg;
+              after_ptr_reg <= omset_wrap(after_ptr_reg);
+            end
+          end
+        end
+
+        always @(posedge clk) begin
+          if (push) set_reg[wr_ptr_reg] <= enq_omset[a*MODULES+:MODULES];
+        end
+
+        assign heads[p*MODULES+:MODULES]   = set_reg[rd_ptr_reg];
+        assign seconds[p*MODULES+:MODULES] = set_reg[after_ptr_reg];
       end
       assign mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES] = heads;
+      assign mc_after[a*CLASSES*MODULES+:CLASSES*MODULES] = seconds;
       assign copies = (tq >= UC_BASE) ? count_ones(heads[take_class*MODULES+:MODULES]) : 1;
 
       // status of this bank, gathered before it joins the others
@@ -222,6 +238,13 @@ module flo_im_queue #(
   endgenerate
 
   assign fatal = |fault;
+
+  function automatic [OMSET_PTR_W-1:0] omset_wrap;
+    input [OMSET_PTR_W-1:0] ptr;
+    begin
+      omset_wrap = (ptr == OMSET_LAST) ? {OMSET_PTR_W{1'b0}} : ptr + 1'b1;
+    end
+  endfunction
 
   function automatic [INFLIGHT_W-1:0] count_ones;
     input [MODULES-1:0] bits;

@@ -125,7 +125,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation, C(4,4,4), 2 classes | 0.16% change | below 1% | `make test` (`pause_isolation.short`) |
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 42.7% with three and a multicast location, 1.37% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 74.9% with three and a multicast location, 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.multicast`), listed below |
 | uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
 | uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.981 to 0.991 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), listed below |
@@ -135,7 +135,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954, 0.962, slowest flow at w = 1 0.956 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
-| multicast of one port at line rate to every port, C(4,4,4) | 0.500 of line rate | 0.99 | `make test` (`multicast_rate`), listed below |
+| multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.971 of offered delivered | 0.97 | `make test` (`fence`) |
 | fence at line rate, C(4,4,4) and C(2,2,2) | 0.739 and 0.498 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
@@ -328,7 +328,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. The fix (the urgent queue also asks for its other links in the free sub-pass) was built and unit-tested only on top of the location rule below, which was not merged, so the shipped dispatcher does not have it and no test covers the case. |
-| Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. One port sending multicast at line rate reaches its members at 0.500 of line rate, and four ports of one input module together at 0.125 each (`multicast_rate`). Without pause, multicast held at this limit also slows a unicast flow of the same input in `pause_in_turn.multicast` and `pause_parked.multicast_only`, so the pause changes that flow by 9.4% and 1.37%. S10 is not tested. |
+| The correction's second rule does not state how an OM set matches | S10 of `doc/design_review.rst`. S10 is not tested. |
+| A multicast burst slows a unicast flow of the same input beside paused pairs | Without pause, the multicast burst of port 0 in `pause_in_turn.multicast` slows the flow of 0.5 from port 0 to 914 of 1,000 cells, so the pause changes it by 9.4%. The figure stayed the same when multicast of one port went from half to full line rate, and the cause is not yet found. |
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
@@ -340,9 +341,9 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. The slot monitor (`dv/bind/flo_slot_mon.sv`) puts the loss of `uniform` in the matching: 5.1% of IM link slots stay idle while every bank that could use them is matched to another link, and 0.54% are dropped by the correction or lost in the class-0 pass. Credit costs nothing (0.02%). |
-| One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 42.7% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. |
+| One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. |
-| Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
+| Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. The slot monitor shows the w = 1 loss as placement: 1,206 of 2,574 drained class queues in `unbalanced.w100.c444` were placed on a link that another bank's queues were pinned to (S16 of `doc/design_review.rst`). A placement rule that keeps banks on links of their own lifted that test to 0.9997 and the full-size w = 1 run to 0.985 (slowest flow 0.953, 1,600 cycles), but lowered `uniform.c222` to 0.980, so it was taken back. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
