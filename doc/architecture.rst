@@ -450,9 +450,12 @@ the second cell is the one after the head, which has its own OM set. Stage A
 therefore also reads the OM set of that cell and its room on every link,
 assuming that the head goes there, which needs two cells in each crosspoint
 bank that both cells write. A kept candidate is granted with that set. A
-candidate whose CM
-location took a cell on the same link in stage D (same CM and OM) is kept only
-if the location has credit for two cells.
+candidate that writes a crosspoint bank that the stage-D grant on the same
+link also writes is kept only if it has credit for two cells in every
+crosspoint bank it writes. The banks are matched by the OM set of either cell
+when it is multicast and whatever the two classes, so the rule covers a
+multicast grant before a unicast candidate, the reverse, and two multicast
+cells.
 
 Each pass has a sub-pass for pinned queues and then one for free queues. Each
 sub-pass is a wrapped wavefront of m diagonal steps over banks (rotated every

@@ -249,12 +249,16 @@ now in the design or the reason for none, and the test or run that covers it.
        in that bank. The same holds with the two grants swapped. The Murphi
        model leaves out multicast and the shared pool, so nothing checks it.
      - minor
-     - State that the rule matches every crosspoint bank written by the
-       stage-D grant and read by the candidate, using the OM set of either
-       grant when it is multicast, and that credit for two cells is checked
-       in each such bank.
-     - dispatcher unit test to be written with the case above, and the CM
-       credit range assertion at the top level
+     - The design manual states that the rule matches every crosspoint
+       bank written by the stage-D grant and read by the candidate, by the
+       OM set of either cell when it is multicast, and that the candidate
+       needs credit for two cells in every bank it writes. The RTL already
+       compared the OM sets in this way.
+     - dispatcher unit test ``correction_banks`` at m = 4, 8 and 16, the
+       case above with one class-1 pool cell per bank, multicast first and
+       unicast first. At the top level the CM pool counts are checked by
+       ``flo_im_disp_inv`` and the CM scheduler's counts and range error by
+       ``flo_cm_sched_chk``, bound in every top-level test
    * - S11
      - Port 0 sends class-2 bursts to ports 8 to 15 in turn, and each pair is
        paused once its burst has filled the OM and CM locations. The IM

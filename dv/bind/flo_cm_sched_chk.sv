@@ -57,26 +57,32 @@ module flo_cm_sched_chk #(
     assert property (@(posedge clk) disable iff (rst)
         int'(pool_used_reg[port*POOL_W+:POOL_W]) <= OM_POOL);
 
+    // one assertion a port over the classes keeps the thread count low at full size
+    logic [CLASSES-1:0] class_match;
+    logic [CLASSES-1:0] class_room;
+    logic [CLASSES-1:0] location_room;
     for (genvar cls = 0; cls < CLASSES; cls++) begin : g_class
       localparam int LOC = port * CLASSES + cls;
       wire [  LOC_COUNT_W-1:0] uc_count = uc_count_reg[LOC*LOC_COUNT_W+:LOC_COUNT_W];
       wire [  LOC_COUNT_W-1:0] mc_count = mc_count_reg[LOC*LOC_COUNT_W+:LOC_COUNT_W];
       wire [CLASS_COUNT_W-1:0] class_used = class_used_reg[LOC*CLASS_COUNT_W+:CLASS_COUNT_W];
-
-      a_class_matches :
-      assert property (@(posedge clk) disable iff (rst) int'(class_used) == pool_cells(
-          int'(uc_count)
-      ) + pool_cells(
-          int'(mc_count)
-      ));
-
-      a_class_capacity :
-      assert property (@(posedge clk) disable iff (rst) int'(class_used) <= CAP_LIMIT);
-
-      a_location_capacity :
-      assert property (@(posedge clk) disable iff (rst)
-          int'(uc_count) <= CAP_LIMIT + 1 && int'(mc_count) <= CAP_LIMIT + 1);
+      assign class_match[cls] = int'(class_used) == pool_cells(int'(uc_count))
+          + pool_cells(int'(mc_count));
+      assign class_room[cls] = int'(class_used) <= CAP_LIMIT;
+      assign location_room[cls] = int'(uc_count) <= CAP_LIMIT + 1 && int'(mc_count) <= CAP_LIMIT + 1;
     end
+
+    a_class_matches :
+    assert property (@(posedge clk) disable iff (rst) &class_match)
+    else $error("class pool counts of port %0d, mismatch map %h", port, ~$sampled(class_match));
+
+    a_class_capacity :
+    assert property (@(posedge clk) disable iff (rst) &class_room)
+    else $error("class pool of port %0d over its share, map %h", port, ~$sampled(class_room));
+
+    a_location_capacity :
+    assert property (@(posedge clk) disable iff (rst) &location_room)
+    else $error("location count of port %0d out of range, map %h", port, ~$sampled(location_room));
   end
 
   // a return to an empty count raises the range error

@@ -787,6 +787,55 @@ module tb_flo_im_disp;
           "repeat grants, second link and over-charge caught by the checker");
   endtask
 
+  // A grant in stage D takes the last class pool cell of a crosspoint bank,
+  // and the next slot's candidate on the same CM, read before that charge,
+  // needs the same bank. Multicast first and unicast second, then swapped.
+  task automatic test_correction_banks();
+    int om;
+    int mc;
+    int q;
+    int errors_seen;
+    int first[2];
+    int second[2];
+    bit [MODULES-1:0] members;
+    bit ok;
+    om = (MODULES > 2) ? 2 : 1;
+    members = (MODULES > 2) ? 'b110 : 'b11;
+    mc = UC_QUEUES + 1;
+    q = uc(om * MOD_PORTS + 1, 1);
+    errors_seen = errors;
+    for (int order = 0; order < 2; order++) begin
+      reset_dut();
+      cm_class_cap[1*CAP_W+:CAP_W] = 1;
+      for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 1;
+      svc_percent[1] = 0;
+      run(4);
+
+      // reserved cells of both locations, then the second cells one slot apart
+      offer(0, mc, members);
+      offer(1, q);
+      run(30);
+      if (order == 0) offer(0, mc, members);
+      else offer(1, q);
+      run(2);
+      if (order == 0) offer(1, q);
+      else offer(0, mc, members);
+      run(40);
+      first[order]   = (order == 0) ? grant_count[0][mc] : grant_count[1][q];
+      second[order]  = (order == 0) ? grant_count[1][q] : grant_count[0][mc];
+      svc_percent[1] = 100;
+      drain(1000);
+    end
+    ok = errors == errors_seen && first[0] == 2 && second[0] == 1 && first[1] == 2 && second[1] == 1;
+    check("correction_banks", ok, $sformatf(
+          "grants with one class pool cell left: %0d and %0d, then %0d and %0d (2 and 1 each)",
+          first[0],
+          second[0],
+          first[1],
+          second[1]
+          ));
+  endtask
+
   task automatic test_random(int seed_offset, int cycles, int toggles);
     reset_dut();
     enq_percent = 70;
@@ -822,6 +871,7 @@ module tb_flo_im_disp;
     test_location_sum();
     test_stalled_link();
     test_repeat_queue();
+    test_correction_banks();
     test_fence();
     // the larger builds run the directed tests only, to keep the run short
     if (!$test$plusargs("directed")) begin
