@@ -477,7 +477,10 @@ in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
 avoids its old CM at its next placement. A free queue that has waited
 ``URGENT_SLOTS`` slots (64 by default) claims the link picked for it in stage A
 ahead of the pinned queues of its class, and its grant still needs the
-correction's confirmation.
+correction's confirmation. Above class 0, the bank of an urgent queue offers
+none of its pinned queues in the second pass, and when the class-0 pass has
+taken the claimed link, the urgent queue asks for its other links in the free
+sub-pass, which meets them least loaded first.
 
 The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``,
 ``make model``) with one IM of two banks, two CMs, one port and one class, and

@@ -211,12 +211,13 @@ now in the design or the reason for none, and the test or run that covers it.
        for port 24 or 25. The cell for port 26 is not granted for as long as
        this traffic lasts.
      - serious
-     - An urgent queue also masks the pinned requests of its own bank and
-       class, so that after a failed claim it keeps its bank for the free
-       sub-pass and meets the links left by the class-0 pass least loaded
-       first.
-     - dispatcher unit test ``free_beside_pinned``, extended with a class-0
-       line-rate flow from another bank on the least-loaded link
+     - An urgent queue masks the pinned requests of its bank in the second
+       pass, and when its claim fails it requests its other links in the
+       free sub-pass, where it meets the links left by the class-0 pass
+       least loaded first.
+     - dispatcher unit test ``free_beside_pinned_class0`` at m = 4, 8 and
+       16: the case of ``free_beside_pinned`` with class-3 cells parked on
+       CMs 0 and 1 and a class-0 backlog of bank 1 at line rate on CM 2
    * - S9
      - Port 0 offers class-1 multicast at 60% of line rate. Its multicast
        queue, granted in slot s, is offered again in slot s+1 and dropped,

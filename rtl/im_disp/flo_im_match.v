@@ -67,6 +67,8 @@ module flo_im_match #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok;
   wire [MOD_PORTS*CENTERS-1:0] free0_fix;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_free;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_take;
   wire [MOD_PORTS*CLASSES-1:0] urgent_on;
   wire [MOD_PORTS*CLASSES-1:0] mc_again;
 
@@ -127,6 +129,10 @@ module flo_im_match #(
           assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
         end
         assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? least : {CENTERS{1'b0}};
+        // above class 0 the claim can fail on a link the class-0 pass took, so
+        // the urgent queue also asks for its other links in the free sub-pass
+        assign urgent_free[AP*CENTERS+:CENTERS] = (p != 0 && urgent_on[AP]) ? free_fix :
+            {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
         if (p == 0) begin : g_fix0
           assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
@@ -159,6 +165,7 @@ module flo_im_match #(
       reg [CENTERS-1:0] pin1;
       reg [CENTERS-1:0] free1;
       reg [CENTERS-1:0] urg1;
+      reg [CENTERS-1:0] urg_free1;
       reg urgent_bank1;
       wire [CENTERS-1:0] pin0 = pin_ok[(a*CLASSES)*CENTERS+:CENTERS];
       wire [CENTERS-1:0] urg0 = urgent_link[(a*CLASSES)*CENTERS+:CENTERS];
@@ -168,11 +175,13 @@ module flo_im_match #(
         pin1 = {CENTERS{1'b0}};
         free1 = {CENTERS{1'b0}};
         urg1 = {CENTERS{1'b0}};
+        urg_free1 = {CENTERS{1'b0}};
         urgent_bank1 = 1'b0;
         for (c = 1; c < CLASSES; c = c + 1) begin
           pin1 = pin1 | pin_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
           free1 = free1 | free_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
           urg1 = urg1 | urgent_link[(a*CLASSES+c)*CENTERS+:CENTERS];
+          urg_free1 = urg_free1 | urgent_free[(a*CLASSES+c)*CENTERS+:CENTERS];
           urgent_bank1 = urgent_bank1 | urgent_on[a*CLASSES+c];
         end
       end
@@ -187,8 +196,16 @@ module flo_im_match #(
           free0_fix[a*CENTERS+:CENTERS] : pin0;
       assign ok_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       assign req_link[LEVEL_PIN1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? urg1 : pin1 & ~claim1;
-      assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? {CENTERS{1'b0}} :
-          free1 & ~claim1;
+      assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ?
+          urg_free1 & ~claim1 : free1 & ~claim1;
+
+      // free grants of the second pass go to the urgent queue of the bank
+      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free_ok[(a*CLASSES)*CENTERS+:CENTERS];
+      for (p = 1; p < CLASSES; p = p + 1) begin : g_take
+        localparam integer AP = a * CLASSES + p;
+        assign free_take[AP*CENTERS+:CENTERS] = urgent_bank1 ? urgent_free[AP*CENTERS+:CENTERS] :
+            free_ok[AP*CENTERS+:CENTERS];
+      end
     end
   endgenerate
 
@@ -300,6 +317,7 @@ module flo_im_match #(
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok_reg;
   reg [MOD_PORTS*CLASSES-1:0] urgent_reg;
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_take_reg;
   reg [MOD_PORTS*CLASSES-1:0] mc_again_reg;
 
   always @(posedge clk) begin
@@ -314,6 +332,7 @@ module flo_im_match #(
       free_ok_reg <= free_ok;
       urgent_reg <= urgent_on;
       urgent_link_reg <= urgent_link;
+      free_take_reg <= free_take;
     end
   end
 
@@ -438,7 +457,7 @@ module flo_im_match #(
               for (c = 0; c < CLASSES; c = c + 1) begin
                 if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
                   if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
-                    if (free_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                    if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
                       found = 1'b1;
                       cls = c[CLASS_W-1:0];
                       is_free = 1'b1;

@@ -105,6 +105,7 @@ module tb_flo_im_disp;
   // traffic knobs
   int enq_percent;
   int svc_percent[CENTERS];
+  bit om_stop[CENTERS][MODULES];
   int class_mask;
   int mc_percent;
   int bank_mask;
@@ -305,7 +306,7 @@ module tb_flo_im_disp;
       for (int o = 0; o < MODULES; o++) begin
         int slot;
         slot = cycle / 2;
-        if (last_slot[j][o] != slot && $urandom_range(99) < svc_percent[j]) begin
+        if (last_slot[j][o] != slot && !om_stop[j][o] && $urandom_range(99) < svc_percent[j]) begin
           int start;
           int n;
           n = MOD_PORTS * (MOD_PORTS + 1) * CLASSES;
@@ -439,6 +440,7 @@ module tb_flo_im_disp;
       svc_percent[j] = 100;
       for (int o = 0; o < MODULES; o++) begin
         last_slot[j][o] = -1;
+        om_stop[j][o]   = 0;
         for (int l = 0; l < MOD_PORTS * (MOD_PORTS + 1) * CLASSES; l++) cm_loc[j][o][l].delete();
         for (int l = 0; l < (MOD_PORTS + 1) * CLASSES; l++) occ[j][o][l] = 0;
       end
@@ -582,20 +584,44 @@ module tb_flo_im_disp;
           "class-0 enq to grant at most %0d", worst));
   endtask
 
-  task automatic test_pinned_free();
+  // With class0_flow set, bank 1 also keeps a class-0 backlog on CM 2, the
+  // least loaded link, because CMs 0 and 1 hold parked cells. The urgent free
+  // queue then claims CM 2 in vain and must take CM 0 or 1 in the free sub-pass.
+  task automatic test_pinned_free(bit class0_flow);
     int f;
     int q0;
     int q1;
+    int flow;
     int bound;
+    int parked;
+    string name;
     reset_dut();
+    f = uc(5, 1);
+    q0 = uc(0, 1);
+    q1 = uc(1, 1);
+    flow = uc(2, 0);
+    parked = (MODULES - 1) * MOD_PORTS + 2;
+    bound = 2 * dut.URGENT_SLOTS + 20;
+    name = class0_flow ? "free_beside_pinned_class0" : "free_beside_pinned";
+    if (class0_flow) begin
+      for (int k = 0; k < 2; k++) begin
+        for (int j = 0; j < CENTERS; j++) enable_req[j] = j == k;
+        om_stop[k][MODULES-1] = 1'b1;
+        run(12);
+        for (int i = 0; i <= cap_of(cm_loc_cap); i++) offer(2, uc(parked + k, 3));
+        run(4 * CM_CLASS_SHARE + 30);
+      end
+      for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 2;
+      svc_percent[2] = 0;
+      run(12);
+      for (int i = 0; i <= cap_of(cm_loc_cap) + QUEUE_LIMIT; i++) offer(1, flow);
+      run(4 * (CM_CLASS_SHARE + QUEUE_LIMIT) + 30);
+      for (int j = 0; j < CENTERS; j++) enable_req[j] = j < 2;
+    end
     for (int j = 2; j < CENTERS; j++) enable_req[j] = 1'b0;
     svc_percent[0] = 0;
     svc_percent[1] = 0;
     run(4);
-    f = uc(5, 1);
-    q0 = uc(0, 1);
-    q1 = uc(1, 1);
-    bound = 2 * dut.URGENT_SLOTS + 20;
 
     // pin the two queues of bank 0 to the two links and let both back up
     offer(0, q0);
@@ -608,15 +634,20 @@ module tb_flo_im_disp;
     run(6 * QUEUE_LIMIT + 40);
     svc_percent[0] = 100;
     svc_percent[1] = 100;
+    if (class0_flow) begin
+      enable_req[2]  = 1'b1;
+      svc_percent[2] = 100;
+    end
 
     // refill both every slot, so bank 0 always has a pinned cell to give
     for (int i = 0; i < 200; i++) begin
       if (i == 10) offer(0, f);
       offer(0, q0);
       offer(0, q1);
+      if (class0_flow) offer(1, flow);
     end
     run(bound + 140);
-    check("free_beside_pinned",
+    check(name,
           pinned[0][q0] != pinned[0][q1] && grant_count[0][f] == 1
           && max_wait[0][f] > dut.URGENT_SLOTS && max_wait[0][f] <= bound,
           $sformatf(
@@ -626,6 +657,9 @@ module tb_flo_im_disp;
           pinned[0][q1],
           bound
           ));
+    for (int j = 0; j < CENTERS; j++) begin
+      for (int o = 0; o < MODULES; o++) om_stop[j][o] = 0;
+    end
     drain(3000);
   endtask
 
@@ -865,7 +899,8 @@ module tb_flo_im_disp;
     test_return_latency();
     test_line_rate();
     test_class0_vs_bulk();
-    test_pinned_free();
+    test_pinned_free(0);
+    test_pinned_free(1);
     test_placement();
     test_hold();
     test_location_sum();
