@@ -287,8 +287,12 @@ with that OM's slice of the member bitmap, and on write again in the OM, one
 copy per member port. The IM counts one copy per OM in the queue's count,
 which serves as the fan-out counter. Multicast of one class at each IM and at
 each CM output is served by a turn pointer, and the queue holding the turn
-keeps it until its cell goes, so multicast cannot starve. A paused member
-holds back multicast of its own class only.
+keeps it until its cell goes, so multicast cannot starve. The dispatcher reads
+the next slot's candidates before the turn moves, so the holder offers the
+cell after its head in that slot as well. One port can thus send multicast at
+line rate, and the ports of an IM that send multicast of one class take two
+slots each in turn. A paused member holds back multicast of its own class
+only.
 
 Errors
 ------
@@ -441,10 +445,17 @@ D      read    Updates the pin table, the queue counts and the credit
 Stage A reads the tables before the grants of the matching in stage D are
 written, so that matching is the only one the correction must cover. A
 candidate that is the queue its bank was granted in stage D is kept only if
-the queue has a second cell and the link is the same (unicast only, because a
-multicast queue must wait for its next head cell). A candidate whose CM
-location took a cell on the same link in stage D (same CM and OM) is kept only
-if the location has credit for two cells.
+the queue has a second cell and the link is the same. For a multicast queue
+the second cell is the one after the head, which has its own OM set. Stage A
+therefore also reads the OM set of that cell and its room on every link,
+assuming that the head goes there, which needs two cells in each crosspoint
+bank that both cells write. A kept candidate is granted with that set. A
+candidate that writes a crosspoint bank that the stage-D grant on the same
+link also writes is kept only if it has credit for two cells in every
+crosspoint bank it writes. The banks are matched by the OM set of either cell
+when it is multicast and whatever the two classes, so the rule covers a
+multicast grant before a unicast candidate, the reverse, and two multicast
+cells.
 
 Each pass has a sub-pass for pinned queues and then one for free queues. Each
 sub-pass is a wrapped wavefront of m diagonal steps over banks (rotated every
@@ -466,7 +477,10 @@ in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
 avoids its old CM at its next placement. A free queue that has waited
 ``URGENT_SLOTS`` slots (64 by default) claims the link picked for it in stage A
 ahead of the pinned queues of its class, and its grant still needs the
-correction's confirmation.
+correction's confirmation. Above class 0, the bank of an urgent queue offers
+none of its pinned queues in the second pass, and when the class-0 pass has
+taken the claimed link, the urgent queue asks for its other links in the free
+sub-pass, which meets them least loaded first.
 
 The bank rotation, the tie order of the links and the round-robin pointers
 of each dispatcher start from values set by its IM number. The number comes

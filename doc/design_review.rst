@@ -211,12 +211,13 @@ now in the design or the reason for none, and the test or run that covers it.
        for port 24 or 25. The cell for port 26 is not granted for as long as
        this traffic lasts.
      - serious
-     - An urgent queue also masks the pinned requests of its own bank and
-       class, so that after a failed claim it keeps its bank for the free
-       sub-pass and meets the links left by the class-0 pass least loaded
-       first.
-     - dispatcher unit test ``free_beside_pinned``, extended with a class-0
-       line-rate flow from another bank on the least-loaded link
+     - An urgent queue masks the pinned requests of its bank in the second
+       pass, and when its claim fails it requests its other links in the
+       free sub-pass, where it meets the links left by the class-0 pass
+       least loaded first.
+     - dispatcher unit test ``free_beside_pinned_class0`` at m = 4, 8 and
+       16: the case of ``free_beside_pinned`` with class-3 cells parked on
+       CMs 0 and 1 and a class-0 backlog of bank 1 at line rate on CM 2
    * - S9
      - Port 0 offers class-1 multicast at 60% of line rate. Its multicast
        queue, granted in slot s, is offered again in slot s+1 and dropped,
@@ -227,13 +228,17 @@ now in the design or the reason for none, and the test or run that covers it.
        the IM together, although the ingress can look up one multicast cell
        per port per slot.
      - minor
-     - The requirements give no multicast rate, so the limit must at least
-       be stated in the interface specification. To lift it, stage A moves
-       the turn past a holder that it offers and keeps the OM set of the
-       next head cell, so that a second grant can be confirmed.
+     - Stage A also reads the OM set of the cell after the head of each
+       multicast queue and its room on every link, so that the correction
+       confirms a second grant of the queue in the next slot and the grant
+       carries that set. The turn is kept as it was. Its holder offers the
+       cell after its head in the slot after its grant, because that slot's
+       candidates are read before the turn moves. The rate of an IM and
+       class is stated in the interface specification.
      - top-level test ``multicast_rate`` at C(4,4,4): one port sending
-       multicast at line rate reaches every member at 0.500 of line rate
-       (known issue), and four ports of one IM together at 0.125 each
+       multicast at line rate reaches every member at 1.000 of line rate,
+       and four ports of one IM at 0.248 to 0.252 each (0.500 and 0.125
+       before the change)
    * - S10
      - Stage D grants a class-1 multicast cell of IM 0 on CM 1 to OMs 1
        and 2, which takes the last class-1 pool cell of crosspoint bank
@@ -245,12 +250,16 @@ now in the design or the reason for none, and the test or run that covers it.
        in that bank. The same holds with the two grants swapped. The Murphi
        model leaves out multicast and the shared pool, so nothing checks it.
      - minor
-     - State that the rule matches every crosspoint bank written by the
-       stage-D grant and read by the candidate, using the OM set of either
-       grant when it is multicast, and that credit for two cells is checked
-       in each such bank.
-     - dispatcher unit test to be written with the case above, and the CM
-       credit range assertion at the top level
+     - The design manual states that the rule matches every crosspoint
+       bank written by the stage-D grant and read by the candidate, by the
+       OM set of either cell when it is multicast, and that the candidate
+       needs credit for two cells in every bank it writes. The RTL already
+       compared the OM sets in this way.
+     - dispatcher unit test ``correction_banks`` at m = 4, 8 and 16, the
+       case above with one class-1 pool cell per bank, multicast first and
+       unicast first. At the top level the CM pool counts are checked by
+       ``flo_im_disp_inv`` and the CM scheduler's counts and range error by
+       ``flo_cm_sched_chk``, bound in every top-level test
    * - S11
      - Port 0 sends class-2 bursts to ports 8 to 15 in turn, and each pair is
        paused once its burst has filled the OM and CM locations. The IM
@@ -355,8 +364,9 @@ now in the design or the reason for none, and the test or run that covers it.
        against 1.001 without pause and 0.153 with the per-bank cap before
        the change. With two pairs it delivered 1.000. Top-level tests
        ``pause_parked.three`` (39.8% change) and, with a parked multicast
-       location as in D3, ``pause_parked.multicast`` (42.7%) fail on the
-       current RTL and are listed
+       location as in D3, ``pause_parked.multicast`` (74.9%, 42.7% while
+       S9 held multicast to half of line rate) fail on the current RTL and
+       are listed
    * - S15
      - The class-2 multicast queues of the eight inputs of IM 0 are pinned
        to CMs 0 to 7 and send to a group of ports 8 and 40, and pair
@@ -371,10 +381,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - State in the design manual and at ``CM_LOC_CAP`` that the sum covers
        the multicast location of each (IM, OM, class) as well.
-     - top-level test ``pause_parked.multicast_only`` at C(4,4,4), which
-       fails with a 1.37% change (known issue). The flow is slower in the
-       run without pause, where multicast of its input is held to the rate
-       of S9, so the test measures S15 only once S9 is lifted
+     - top-level test ``pause_parked.multicast_only`` at C(4,4,4), 0.000%
+       change. It failed with 1.37% while S9 held multicast of the input to
+       half of line rate in the run without pause
    * - S16
      - At imbalance factor 1 every input of IM b sends one flow, in all four
        classes, to its own output of OM b, so the n banks need n distinct

@@ -25,6 +25,8 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx,
+    input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] after_oms,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] after_room,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] urgent,
     input  wire [                                            MOD_PORTS-1:0] prev_vld,
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] prev_link,
@@ -65,7 +67,10 @@ module flo_im_match #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok;
   wire [MOD_PORTS*CENTERS-1:0] free0_fix;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_free;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_take;
   wire [MOD_PORTS*CLASSES-1:0] urgent_on;
+  wire [MOD_PORTS*CLASSES-1:0] mc_again;
 
   genvar a;
   genvar p;
@@ -94,19 +99,24 @@ module flo_im_match #(
         wire [SLICE_W-1:0] fidx = free_idx[AP*SLICE_W+:SLICE_W];
         wire free_same = prev_vld[a] && pclass == p && pidx == fidx;
         wire [CENTERS-1:0] free_fix;
+        assign mc_again[AP] = prev_vld[a] && pclass == p && pidx == MC_IDX;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
           localparam integer APJ = AP * CENTERS + j;
           wire [SLICE_W-1:0] idx = pin_idx[APJ*SLICE_W+:SLICE_W];
           wire pin_same = prev_vld[a] && pclass == p && pidx == idx;
           wire pin_hit = |(prev_link_oms[j*MODULES+:MODULES] & pin_oms[APJ*MODULES+:MODULES]);
           wire free_hit = |(prev_link_oms[j*MODULES+:MODULES] & free_oms[AP*MODULES+:MODULES]);
+          wire pin_room = (pin_same && idx == MC_IDX) ? after_room[APJ] :
+              !pin_hit || pin_cred2[APJ];
+          wire free_room = (free_same && fidx == MC_IDX) ? after_room[APJ] :
+              !free_hit || free_cred2[APJ];
 
-          // the same queue again needs a second cell on the same link, and
-          // multicast waits for its next head cell
-          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j
-              && idx != MC_IDX)) && (!pin_hit || pin_cred2[APJ]);
+          // the same queue again needs a second cell on the same link, which
+          // for multicast is the cell after the head, with its own member set
+          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
+              && pin_room;
           assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
-              && plink == j && fidx != MC_IDX)) && (!free_hit || free_cred2[APJ]);
+              && plink == j)) && free_room;
         end
 
         // a free queue that waited too long takes its least loaded link
@@ -119,6 +129,10 @@ module flo_im_match #(
           assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
         end
         assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? least : {CENTERS{1'b0}};
+        // above class 0 the claim can fail on a link the class-0 pass took, so
+        // the urgent queue also asks for its other links in the free sub-pass
+        assign urgent_free[AP*CENTERS+:CENTERS] = (p != 0 && urgent_on[AP]) ? free_fix :
+            {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
         if (p == 0) begin : g_fix0
           assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
@@ -151,6 +165,7 @@ module flo_im_match #(
       reg [CENTERS-1:0] pin1;
       reg [CENTERS-1:0] free1;
       reg [CENTERS-1:0] urg1;
+      reg [CENTERS-1:0] urg_free1;
       reg urgent_bank1;
       wire [CENTERS-1:0] pin0 = pin_ok[(a*CLASSES)*CENTERS+:CENTERS];
       wire [CENTERS-1:0] urg0 = urgent_link[(a*CLASSES)*CENTERS+:CENTERS];
@@ -160,11 +175,13 @@ module flo_im_match #(
         pin1 = {CENTERS{1'b0}};
         free1 = {CENTERS{1'b0}};
         urg1 = {CENTERS{1'b0}};
+        urg_free1 = {CENTERS{1'b0}};
         urgent_bank1 = 1'b0;
         for (c = 1; c < CLASSES; c = c + 1) begin
           pin1 = pin1 | pin_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
           free1 = free1 | free_ok[(a*CLASSES+c)*CENTERS+:CENTERS];
           urg1 = urg1 | urgent_link[(a*CLASSES+c)*CENTERS+:CENTERS];
+          urg_free1 = urg_free1 | urgent_free[(a*CLASSES+c)*CENTERS+:CENTERS];
           urgent_bank1 = urgent_bank1 | urgent_on[a*CLASSES+c];
         end
       end
@@ -179,8 +196,16 @@ module flo_im_match #(
           free0_fix[a*CENTERS+:CENTERS] : pin0;
       assign ok_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       assign req_link[LEVEL_PIN1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? urg1 : pin1 & ~claim1;
-      assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? {CENTERS{1'b0}} :
-          free1 & ~claim1;
+      assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ?
+          urg_free1 & ~claim1 : free1 & ~claim1;
+
+      // free grants of the second pass go to the urgent queue of the bank
+      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free_ok[(a*CLASSES)*CENTERS+:CENTERS];
+      for (p = 1; p < CLASSES; p = p + 1) begin : g_take
+        localparam integer AP = a * CLASSES + p;
+        assign free_take[AP*CENTERS+:CENTERS] = urgent_bank1 ? urgent_free[AP*CENTERS+:CENTERS] :
+            free_ok[AP*CENTERS+:CENTERS];
+      end
     end
   endgenerate
 
@@ -292,9 +317,12 @@ module flo_im_match #(
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok_reg;
   reg [MOD_PORTS*CLASSES-1:0] urgent_reg;
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_take_reg;
+  reg [MOD_PORTS*CLASSES-1:0] mc_again_reg;
 
   always @(posedge clk) begin
     if (load_b) begin
+      mc_again_reg <= mc_again;
       pin0_reg <= pin0_kept;
       free0_reg <= free0_kept;
       rows_reg <= rows_b | rows_back;
@@ -304,6 +332,7 @@ module flo_im_match #(
       free_ok_reg <= free_ok;
       urgent_reg <= urgent_on;
       urgent_link_reg <= urgent_link;
+      free_take_reg <= free_take;
     end
   end
 
@@ -368,6 +397,25 @@ module flo_im_match #(
     end
   endgenerate
 
+  // member modules of each candidate, the cell after the head for a
+  // multicast queue granted in the slot before
+  wire [MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_cell_oms;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] free_cell_oms;
+  generate
+    for (a = 0; a < MOD_PORTS * CLASSES; a = a + 1) begin : g_cell_oms
+      wire [MODULES-1:0] next_oms = after_oms[a*MODULES+:MODULES];
+      wire free_next = mc_again_reg[a] && free_idx[a*SLICE_W+:SLICE_W] == MC_IDX;
+      assign free_cell_oms[a*MODULES+:MODULES] = free_next ? next_oms :
+          free_oms[a*MODULES+:MODULES];
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+        localparam integer AJ = a * CENTERS + j;
+        wire pin_next = mc_again_reg[a] && pin_idx[AJ*SLICE_W+:SLICE_W] == MC_IDX;
+        assign pin_cell_oms[AJ*MODULES+:MODULES] = pin_next ? next_oms :
+            pin_oms[AJ*MODULES+:MODULES];
+      end
+    end
+  endgenerate
+
   // granted queue of each bank
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_pick
@@ -409,7 +457,7 @@ module flo_im_match #(
               for (c = 0; c < CLASSES; c = c + 1) begin
                 if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
                   if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
-                    if (free_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                    if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
                       found = 1'b1;
                       cls = c[CLASS_W-1:0];
                       is_free = 1'b1;
@@ -434,10 +482,10 @@ module flo_im_match #(
         link_i = {{(32 - CM_W) {1'b0}}, link};
         if (is_free) begin
           idx = free_idx[(a*CLASSES+cls_i)*SLICE_W+:SLICE_W];
-          oms = free_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
+          oms = free_cell_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
         end else begin
           idx = pin_idx[((a*CLASSES+cls_i)*CENTERS+link_i)*SLICE_W+:SLICE_W];
-          oms = pin_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
+          oms = pin_cell_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
         end
 
         // stalled queue, highest class first
