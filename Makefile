@@ -70,13 +70,21 @@ formal:
 	    fi'
 
 # formal-induct: k-induction of the three cell stores with their shadow
-# invariants, outside ci because it does not finish within its limits
+# invariants, outside ci for its run time. Each job proves its four groups of
+# invariants one after the other, with two solvers side by side, and anything
+# but a pass fails the target
 formal-induct:
 	mkdir -p $(BUILD)/formal-induct
-	@printf '%s\n' $(wildcard dv/formal/induct/*.sby) | xargs -P $(FORMAL_PARALLEL) -I{} sh -c ' \
-	    name=$$(basename {} .sby); \
-	    sby -f --prefix $(BUILD)/formal-induct/$$name {} > $(BUILD)/formal-induct/$$name.log 2>&1; \
-	    grep -h "DONE" $(BUILD)/formal-induct/$$name.log'
+	@for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \
+	    name=$$(basename $$job .sby); \
+	    if sby --sequential -f --prefix $(BUILD)/formal-induct/$$name $$job \
+	        > $(BUILD)/formal-induct/$$name.log 2>&1; then \
+	        grep -h "DONE" $(BUILD)/formal-induct/$$name.log; \
+	    else \
+	        grep -h "DONE\|summary: .*returned" $(BUILD)/formal-induct/$$name.log; \
+	        echo "formal-induct: $$name did not pass"; exit 1; \
+	    fi; \
+	done
 
 # model: protocol models, outside ci
 model:

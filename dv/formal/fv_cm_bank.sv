@@ -2,7 +2,8 @@ module fv_cm_bank #(
     parameter int MOD_PORTS = 2,
     parameter int CENTERS   = 2,
     parameter int MODULES   = 2,
-    parameter int CLASSES   = 2
+    parameter int CLASSES   = 2,
+    parameter int INV_GROUP = -1
 ) (
     input logic clk,
     input logic wr_vld,
@@ -71,7 +72,7 @@ module fv_cm_bank #(
   logic [LOCS-1:0][SEQ_W-1:0] enq_seq;
   logic [LOCS-1:0][SEQ_W-1:0] deq_seq;
   logic [LOCS-1:0][SEQ_W-1:0] stored;
-  logic [COUNT_W-1:0] total;
+  logic [$clog2(LOCS*CM_DEPTH+1)-1:0] total;
 
   always_comb begin
     total = '0;
@@ -184,51 +185,48 @@ module fv_cm_bank #(
     ring_offset = (slot >= free_rd) ? slot - free_rd : slot + CM_DEPTH - free_rd;
   endfunction
 
+  // The invariants are gathered in four groups: counts and pipeline, lists,
+  // addresses, free list. A job can assert one group while it assumes every
+  // group in the cycle before, which makes its induction step far smaller.
+  logic [3:0] group_ok;
+  logic past_ok;
+  logic past_valid;
+  logic count_ok;
+  logic [LOCS-1:0] list_ok;
+  logic [CM_DEPTH-1:0] addr_ok;
+  logic [CM_DEPTH-1:0] free_ok;
+
   always_comb begin
-    if (!rst) begin
-      h_phase : assert (!u_bank.rd_vld_reg || read_cycle);
-      h_fresh : assert (fresh <= CM_DEPTH);
-      h_total : assert (total <= CM_DEPTH && total == $countones(used));
-      h_space : assert (total + free_count + CM_DEPTH - fresh == CM_DEPTH);
-      h_ring :
-      assert (free_rd < CM_DEPTH && free_wr < CM_DEPTH && free_count <= CM_DEPTH && ring_offset(
-          free_wr
-      ) == (free_count == CM_DEPTH ? 0 : free_count));
-      if (u_bank.rd_vld_reg) begin
-        h_pick :
-        assert (read_loc < LOCS && !empty[read_loc]
-            && read_addr == head[read_loc*CM_ADDR_W+:CM_ADDR_W]);
-        if (seq[read_addr] != enq_seq[read_loc] - 1'b1) begin
-          h_successor : assert (successor == u_bank.next_ram.flops.mem_reg[read_addr]);
-        end
+    count_ok = (!u_bank.rd_vld_reg || read_cycle) && fresh <= CM_DEPTH
+        && total <= CM_DEPTH
+        && total + free_count + CM_DEPTH - fresh == CM_DEPTH
+        && free_rd < CM_DEPTH && free_wr < CM_DEPTH && free_count <= CM_DEPTH
+        && ring_offset(free_wr) == (free_count == CM_DEPTH ? 0 : free_count);
+    if (u_bank.rd_vld_reg) begin
+      count_ok = count_ok && read_loc < LOCS && !empty[read_loc]
+          && read_addr == head[read_loc*CM_ADDR_W+:CM_ADDR_W];
+      if (seq[read_addr] != enq_seq[read_loc] - 1'b1) begin
+        count_ok = count_ok && successor == u_bank.next_ram.flops.mem_reg[read_addr];
       end
-      h_watch : assert (!(watching && done));
-      if (watching || done) h_watch_addr : assert (watch_addr < CM_DEPTH);
-      if (watching) begin
-        h_watch_cell :
-        assert (used[watch_addr] && owner[watch_addr] == watch_loc
-            && seq[watch_addr] - deq_seq[watch_loc] == ahead);
-      end
-      if (done) h_watch_done : assert (!used[watch_addr]);
     end
+    count_ok = count_ok && !(watching && done);
+    if (watching || done) count_ok = count_ok && watch_addr < CM_DEPTH;
+    if (watching) begin
+      count_ok = count_ok && used[watch_addr] && owner[watch_addr] == watch_loc
+          && seq[watch_addr] - deq_seq[watch_loc] == ahead;
+    end
+    if (done) count_ok = count_ok && !used[watch_addr];
   end
 
   for (genvar l = 0; l < LOCS; l++) begin : g_loc
     wire [CM_ADDR_W-1:0] h = head[l*CM_ADDR_W+:CM_ADDR_W];
     wire [CM_ADDR_W-1:0] t = tail[l*CM_ADDR_W+:CM_ADDR_W];
     wire picked = u_bank.rd_vld_reg && read_loc == l;
-    always_comb begin
-      if (!rst) begin
-        h_stored : assert (stored[l] <= CM_DEPTH);
-        h_empty : assert (empty[l] == (stored[l] == 0));
-        h_wait : assert (wait_count[l*COUNT_W+:COUNT_W] == stored[l] - picked);
-        h_nonempty : assert (nonempty[l] == (stored[l] != picked));
-        if (!empty[l]) begin
-          h_head : assert (h < CM_DEPTH && used[h] && owner[h] == l && seq[h] == deq_seq[l]);
-          h_tail : assert (t < CM_DEPTH && used[t] && owner[t] == l && seq[t] == enq_seq[l] - 1'b1);
-        end
-      end
-    end
+    assign list_ok[l] = stored[l] <= CM_DEPTH && empty[l] == (stored[l] == 0)
+        && wait_count[l*COUNT_W+:COUNT_W] == stored[l] - picked
+        && nonempty[l] == (stored[l] != picked)
+        && (empty[l] || (h < CM_DEPTH && used[h] && owner[h] == l && seq[h] == deq_seq[l]
+        && t < CM_DEPTH && used[t] && owner[t] == l && seq[t] == enq_seq[l] - 1'b1));
   end
 
   for (genvar a = 0; a < CM_DEPTH; a++) begin : g_addr
@@ -242,27 +240,29 @@ module fv_cm_bank #(
         if (used[a] && used[b] && owner[a] == owner[b] && seq[a] == seq[b]) distinct = 1'b0;
       end
     end
-    always_comb begin
-      if (!rst) begin
-        h_distinct : assert (distinct);
-        if (used[a]) begin
-          h_used_fresh : assert (a < fresh);
-          h_owner : assert (owner[a] < LOCS && seq[a] - deq_seq[owner[a]] < stored[owner[a]]);
-          if (seq[a] != enq_seq[owner[a]] - 1'b1) begin
-            h_link :
-            assert (n < CM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1);
-          end
-        end
-        if (!used[a] && a < fresh) begin
-          h_free_slot :
-          assert (seq[a] < CM_DEPTH && ring_offset(
-              seq[a]
-          ) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a);
-        end
-        if (ring_offset(a) < free_count) begin
-          h_free_entry : assert (f < fresh && !used[f] && seq[f] == a);
-        end
-      end
+    assign addr_ok[a] = distinct && (!used[a] || (a < fresh && owner[a] < LOCS
+        && seq[a] - deq_seq[owner[a]] < stored[owner[a]]
+        && (seq[a] == enq_seq[owner[a]] - 1'b1
+        || (n < CM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1))));
+    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < CM_DEPTH
+        && ring_offset(seq[a]) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a))
+        && (ring_offset(a) >= free_count || (f < fresh && !used[f] && seq[f] == a));
+  end
+
+  assign group_ok = {&free_ok, &addr_ok, &list_ok, count_ok};
+
+  always_ff @(posedge clk) begin
+    past_valid <= !rst;
+    past_ok <= &group_ok;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      if (past_valid) assume (past_ok);
+      if (INV_GROUP < 0 || INV_GROUP == 0) h_counts : assert (group_ok[0]);
+      if (INV_GROUP < 0 || INV_GROUP == 1) h_lists : assert (group_ok[1]);
+      if (INV_GROUP < 0 || INV_GROUP == 2) h_addresses : assert (group_ok[2]);
+      if (INV_GROUP < 0 || INV_GROUP == 3) h_free_list : assert (group_ok[3]);
     end
   end
 `endif

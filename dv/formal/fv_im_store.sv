@@ -2,7 +2,8 @@ module fv_im_store #(
     parameter int MOD_PORTS = 2,
     parameter int CENTERS   = 2,
     parameter int MODULES   = 2,
-    parameter int CLASSES   = 2
+    parameter int CLASSES   = 2,
+    parameter int INV_GROUP = -1
 ) (
     input logic clk,
     input logic admit_vld,
@@ -71,7 +72,7 @@ module fv_im_store #(
   // cells stored and cells not yet granted, per queue
   logic [QUEUES-1:0][COUNT_W-1:0] stored;
   logic [QUEUES-1:0][COUNT_W-1:0] waiting;
-  logic [COUNT_W:0] total;
+  logic [$clog2(QUEUES*IM_DEPTH+1)-1:0] total;
   logic [2:0] pending;
   wire do_write = u_store.enq;
   wire [QUEUE_W-1:0] write_queue = u_store.pend_queue;
@@ -164,14 +165,12 @@ module fv_im_store #(
   // shadow of every address: held, its queue and its place in it, or its
   // slot in the recycled list once freed
   localparam int SEQ_W = IM_ADDR_W;
-  localparam int SEQ_N = 1 << SEQ_W;
   logic [IM_DEPTH-1:0] used;
   logic [IM_DEPTH-1:0][QUEUE_W-1:0] owner;
   logic [IM_DEPTH-1:0][SEQ_W-1:0] seq;
   logic [QUEUES-1:0][SEQ_W-1:0] enq_seq;
   logic [QUEUES-1:0][SEQ_W-1:0] deq_seq;
-  logic [IM_ADDR_W-1:0] addr_of[QUEUES*SEQ_N];
-  logic [COUNT_W-1:0] used_count;
+  logic [IM_DEPTH-1:0][IM_ADDR_W-1:0] prev;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -183,6 +182,7 @@ module fv_im_store #(
         used[write_addr] <= 1'b1;
         owner[write_addr] <= write_queue;
         seq[write_addr] <= enq_seq[write_queue];
+        prev[write_addr] <= u_store.tail_reg[write_queue];
         enq_seq[write_queue] <= enq_seq[write_queue] + 1'b1;
       end
       if (do_read) begin
@@ -191,15 +191,6 @@ module fv_im_store #(
         deq_seq[read_queue] <= deq_seq[read_queue] + 1'b1;
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (do_write) addr_of[write_queue*SEQ_N+enq_seq[write_queue]] <= write_addr;
-  end
-
-  always_comb begin
-    used_count = '0;
-    for (int a = 0; a < IM_DEPTH; a++) used_count += used[a];
   end
 
   // induction invariants
@@ -217,57 +208,62 @@ module fv_im_store #(
     ring_offset = (slot >= free_rd) ? slot - free_rd : slot + IM_DEPTH - free_rd;
   endfunction
 
+  // The invariants are gathered in four groups: counts and pipeline, queues,
+  // addresses, free list. A job can assert one group while it assumes every
+  // group in the cycle before, which makes its induction step far smaller.
+  logic count_ok;
+  logic [PENDING_DEPTH-1:0] pending_ok;
+  logic [QUEUES-1:0] queue_ok;
+  logic [IM_DEPTH-1:0] addr_ok;
+  logic [IM_DEPTH-1:0] free_ok;
+
   always_comb begin
-    if (!rst) begin
-      h_phase : assert (!(u_store.rd_vld_reg && write_cycle) && !(done_vld && !write_cycle));
-      h_fresh : assert (fresh <= IM_DEPTH);
-      h_total :
-      assert (total == used_count && total + pending <= IM_DEPTH
-          && pending == u_store.pend_count && pending <= PENDING_DEPTH);
-      h_space : assert (used_count + free_count + IM_DEPTH - fresh == IM_DEPTH);
-      if (done_vld) h_admitted : assert (total + pending < IM_DEPTH);
-      h_ring :
-      assert (free_rd < IM_DEPTH && free_wr < IM_DEPTH && free_count <= IM_DEPTH && ring_offset(
-          free_wr
-      ) == (free_count == IM_DEPTH ? 0 : free_count));
-      if (write_cycle && free_count != 0 && !(done_vld && free_count == 1)) begin
-        h_free_read : assert (free_read == u_store.free_ram.flops.mem_reg[free_rd]);
-      end
-      if (u_store.rd_vld_reg) begin
-        h_grant :
-        assert (read_queue < QUEUES && u_store.live_reg[read_queue]
-            && read_addr == u_store.head_reg[read_queue] && read_addr < IM_DEPTH
-            && used[read_addr] && owner[read_addr] == read_queue
-            && seq[read_addr] == deq_seq[read_queue]);
-      end
-      if (done_vld) begin
-        h_done :
-        assert (done_queue < QUEUES && u_store.done_hit_reg == (1 << done_queue)
-            && u_store.done_last_reg == (stored[done_queue] == 0));
-        if (stored[done_queue] != 0) begin
-          h_done_next :
-          assert (next_read < IM_DEPTH && used[next_read]
-              && owner[next_read] == done_queue && seq[next_read] == deq_seq[done_queue]);
-        end
-      end else begin
-        h_done_hit : assert (u_store.done_hit_reg == '0);
-      end
-      h_watch : assert (!(watching && done));
-      if (watching || done) h_watch_addr : assert (watch_addr < IM_DEPTH);
-      if (watching) begin
-        h_watch_cell :
-        assert (watch_queue < QUEUES && used[watch_addr]
-            && owner[watch_addr] == watch_queue
-            && seq[watch_addr] - deq_seq[watch_queue] == ahead);
-      end
-      if (done) h_watch_done : assert (!used[watch_addr]);
+    count_ok = !(u_store.rd_vld_reg && write_cycle) && !(done_vld && !write_cycle)
+        && fresh <= IM_DEPTH && total + pending <= IM_DEPTH
+        && pending == u_store.pend_count && pending <= PENDING_DEPTH
+        && total + free_count + IM_DEPTH - fresh == IM_DEPTH
+        && (!done_vld || total + pending < IM_DEPTH)
+        && free_rd < IM_DEPTH && free_wr < IM_DEPTH && free_count <= IM_DEPTH
+        && ring_offset(free_wr) == (free_count == IM_DEPTH ? 0 : free_count);
+    if (write_cycle && free_count != 0 && !(done_vld && free_count == 1)) begin
+      count_ok = count_ok && free_read == u_store.free_ram.flops.mem_reg[free_rd];
     end
+    if (u_store.rd_vld_reg) begin
+      count_ok = count_ok && read_queue < QUEUES && u_store.live_reg[read_queue]
+          && read_addr == u_store.head_reg[read_queue] && read_addr < IM_DEPTH
+          && used[read_addr] && owner[read_addr] == read_queue
+          && seq[read_addr] == deq_seq[read_queue];
+    end
+    if (done_vld) begin
+      count_ok = count_ok && done_queue < QUEUES && u_store.done_hit_reg == (1 << done_queue)
+          && u_store.done_last_reg == (stored[done_queue] == 0);
+      if (stored[done_queue] != 0) begin
+        count_ok = count_ok && next_read < IM_DEPTH && used[next_read]
+            && owner[next_read] == done_queue && seq[next_read] == deq_seq[done_queue];
+      end
+    end else begin
+      count_ok = count_ok && u_store.done_hit_reg == '0;
+    end
+    count_ok = count_ok && !(watching && done);
+    if (watching || done) count_ok = count_ok && watch_addr < IM_DEPTH;
+    if (watching) begin
+      count_ok = count_ok && watch_queue < QUEUES && used[watch_addr]
+          && owner[watch_addr] == watch_queue && seq[watch_addr] - deq_seq[watch_queue] == ahead;
+    end
+    if (done) count_ok = count_ok && !used[watch_addr];
   end
 
   for (genvar p = 0; p < PENDING_DEPTH; p++) begin : g_pending
     wire [1:0] offset = p - u_store.pending.rd_ptr_reg;
-    always_comb begin
-      if (!rst && offset < pending) h_pending : assert (u_store.pending.data_reg[p] < QUEUES);
+    assign pending_ok[p] = offset >= pending || u_store.pending.data_reg[p] < QUEUES;
+  end
+
+  // the oldest cell of each queue, which the head register names except in
+  // the cycle that completes a read
+  logic [QUEUES-1:0][IM_ADDR_W-1:0] oldest;
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      oldest[q] = (done_vld && done_queue == q) ? next_read : u_store.head_reg[q];
     end
   end
 
@@ -276,48 +272,47 @@ module fv_im_store #(
     wire [IM_ADDR_W-1:0] t = u_store.tail_reg[q];
     wire granted = u_store.rd_vld_reg && read_queue == q;
     wire finishing = done_vld && done_queue == q;
-    always_comb begin
-      if (!rst) begin
-        h_stored : assert (stored[q] == enq_seq[q] - deq_seq[q] && stored[q] <= IM_DEPTH);
-        h_waiting : assert (waiting[q] == stored[q] - granted);
-        h_live :
-        assert (u_store.live_reg[q] == (stored[q] != 0 || (finishing && u_store.done_last_reg)));
-        if (stored[q] != 0 && !finishing) begin
-          h_head : assert (h < IM_DEPTH && used[h] && owner[h] == q && seq[h] == deq_seq[q]);
-        end
-        if (stored[q] != 0) begin
-          h_tail : assert (t < IM_DEPTH && used[t] && owner[t] == q && seq[t] == enq_seq[q] - 1'b1);
-        end
-      end
-    end
+    assign queue_ok[q] = stored[q] == enq_seq[q] - deq_seq[q] && stored[q] <= IM_DEPTH
+        && waiting[q] == stored[q] - granted
+        && u_store.live_reg[q] == (stored[q] != 0 || (finishing && u_store.done_last_reg))
+        && (stored[q] == 0 || finishing
+        || (h < IM_DEPTH && used[h] && owner[h] == q && seq[h] == deq_seq[q]))
+        && (stored[q] == 0
+        || (t < IM_DEPTH && used[t] && owner[t] == q && seq[t] == enq_seq[q] - 1'b1));
   end
 
   for (genvar a = 0; a < IM_DEPTH; a++) begin : g_addr
     wire [IM_ADDR_W-1:0] n = u_store.next_ram.flops.mem_reg[a];
     wire [IM_ADDR_W-1:0] f = u_store.free_ram.flops.mem_reg[a];
-    always_comb begin
-      if (!rst) begin
-        if (used[a]) begin
-          h_used_fresh : assert (a < fresh);
-          h_owner :
-          assert (owner[a] < QUEUES
-              && seq[a] - deq_seq[owner[a]] < stored[owner[a]]
-              && addr_of[owner[a]*SEQ_N+seq[a]] == a);
-          if (seq[a] != enq_seq[owner[a]] - 1'b1) begin
-            h_link :
-            assert (n < IM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1);
-          end
-        end
-        if (!used[a] && a < fresh) begin
-          h_free_slot :
-          assert (seq[a] < IM_DEPTH && ring_offset(
-              seq[a]
-          ) < free_count && u_store.free_ram.flops.mem_reg[seq[a]] == a);
-        end
-        if (ring_offset(a) < free_count) begin
-          h_free_entry : assert (f < fresh && !used[f] && seq[f] == a);
-        end
-      end
+    wire [QUEUE_W-1:0] q = owner[a];
+    wire [IM_ADDR_W-1:0] p = prev[a];
+    assign addr_ok[a] = !used[a] || (a < fresh && q < QUEUES
+        && seq[a] - deq_seq[q] < stored[q]
+        && (seq[a] == deq_seq[q] ? a == oldest[q] : (p < IM_DEPTH && used[p] && owner[p] == q
+        && seq[p] == seq[a] - 1'b1 && u_store.next_ram.flops.mem_reg[p] == a))
+        && (seq[a] == enq_seq[q] - 1'b1
+        || (n < IM_DEPTH && used[n] && owner[n] == q && seq[n] == seq[a] + 1'b1)));
+    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < IM_DEPTH
+        && ring_offset(seq[a]) < free_count && u_store.free_ram.flops.mem_reg[seq[a]] == a))
+        && (ring_offset(a) >= free_count || (f < fresh && !used[f] && seq[f] == a));
+  end
+
+  wire [3:0] group_ok = {&free_ok, &addr_ok, &queue_ok, count_ok && &pending_ok};
+  logic past_ok;
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= !rst;
+    past_ok <= &group_ok;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      if (past_valid) assume (past_ok);
+      if (INV_GROUP < 0 || INV_GROUP == 0) h_counts : assert (group_ok[0]);
+      if (INV_GROUP < 0 || INV_GROUP == 1) h_queues : assert (group_ok[1]);
+      if (INV_GROUP < 0 || INV_GROUP == 2) h_addresses : assert (group_ok[2]);
+      if (INV_GROUP < 0 || INV_GROUP == 3) h_free_list : assert (group_ok[3]);
     end
   end
 `endif

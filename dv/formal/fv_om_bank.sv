@@ -2,7 +2,8 @@ module fv_om_bank #(
     parameter int MOD_PORTS = 2,
     parameter int CENTERS   = 2,
     parameter int MODULES   = 2,
-    parameter int CLASSES   = 2
+    parameter int CLASSES   = 2,
+    parameter int INV_GROUP = -1
 ) (
     input logic clk,
     input logic [CENTERS-1:0] s_link_vld,
@@ -247,6 +248,12 @@ module fv_om_bank #(
   logic [QUEUES_OUT-1:0][SEQ_W-1:0] push_seq;
   logic [QUEUES_OUT-1:0][SEQ_W-1:0] pop_seq;
   wire write_cycle = u_om.phase_reg == PHASE_WRITE;
+  logic [BANKS-1:0] bank_ok;
+  logic [BANKS*CLASSES-1:0] push_ok;
+  logic [BANKS*OM_DEPTH-1:0] addr_ok;
+  logic [QUEUES_OUT*TAG_DEPTH-1:0] entry_ok;
+  logic [QUEUES_OUT-1:0] tag_ok;
+  logic watch_ok;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -293,49 +300,25 @@ module fv_om_bank #(
     wire [OM_ADDR_W-1:0] push_addr = u_om.push_addr_reg[b*OM_ADDR_W+:OM_ADDR_W];
     wire [TAG_W-1:0] req_tag = u_om.g_port[P].req_tag_reg;
     wire req_vld = u_om.g_port[P].req_vld_reg;
-    always_comb begin
-      if (!rst) begin
-        if (write_cycle) begin
-          h_free_addr :
-          assert (u_om.bank_full[b] == (&used) && (u_om.bank_full[b] || !used[free_addr]));
-        end
-        if (req_vld && req_tag[CM_W-1:0] == J) begin
-          h_release : assert (!write_cycle && state[b][req_tag[CM_W+:OM_ADDR_W]] == CELL_RELEASING);
-        end
-      end
-    end
+    assign bank_ok[b] = (!write_cycle
+        || (u_om.bank_full[b] == (&used) && (u_om.bank_full[b] || !used[free_addr])))
+        && (!(req_vld && req_tag[CM_W-1:0] == J)
+        || (!write_cycle && state[b][req_tag[CM_W+:OM_ADDR_W]] == CELL_RELEASING));
     for (genvar c = 0; c < CLASSES; c++) begin : g_push
-      always_comb begin
-        if (!rst && u_om.push_vld_reg[(P*CLASSES+c)*CENTERS+J]) begin
-          h_push :
-          assert (!write_cycle && state[b][push_addr] == CELL_PUSHING && cls[b][push_addr] == c);
-        end
-      end
+      assign push_ok[b*CLASSES+c] = !u_om.push_vld_reg[(P*CLASSES+c)*CENTERS+J]
+          || (!write_cycle && state[b][push_addr] == CELL_PUSHING && cls[b][push_addr] == c);
     end
     for (genvar a = 0; a < OM_DEPTH; a++) begin : g_addr
       wire [$clog2(QUEUES_OUT)-1:0] q = P * CLASSES + cls[b][a];
       wire [SEQ_W-1:0] place = seq[b][a] - pop_seq[q];
       wire [TAG_W-1:0] entry = tag_at(q, place);
-      always_comb begin
-        if (!rst) begin
-          h_used : assert (used[a] == (state[b][a] != CELL_FREE));
-          if (state[b][a] == CELL_PUSHING) begin
-            h_pushing :
-            assert (!write_cycle && cls[b][a] < CLASSES && push_addr == a
-                && u_om.push_vld_reg[q*CENTERS+J]);
-          end
-          if (state[b][a] == CELL_QUEUED) begin
-            h_queued :
-            assert (cls[b][a] < CLASSES && place < tag_count[q]
-                && entry[CM_W-1:0] == J && entry[CM_W+:OM_ADDR_W] == a);
-          end
-          if (state[b][a] == CELL_RELEASING) begin
-            h_releasing :
-            assert (!write_cycle && req_vld && req_tag[CM_W-1:0] == J
-                && req_tag[CM_W+:OM_ADDR_W] == a);
-          end
-        end
-      end
+      assign addr_ok[b*OM_DEPTH+a] = used[a] == (state[b][a] != CELL_FREE)
+          && (state[b][a] != CELL_PUSHING || (!write_cycle && cls[b][a] < CLASSES
+          && push_addr == a && u_om.push_vld_reg[q*CENTERS+J]))
+          && (state[b][a] != CELL_QUEUED || (cls[b][a] < CLASSES && place < tag_count[q]
+          && entry[CM_W-1:0] == J && entry[CM_W+:OM_ADDR_W] == a))
+          && (state[b][a] != CELL_RELEASING || (!write_cycle && req_vld
+          && req_tag[CM_W-1:0] == J && req_tag[CM_W+:OM_ADDR_W] == a));
     end
   end
 
@@ -370,47 +353,54 @@ module fv_om_bank #(
         wire [OM_ADDR_W-1:0] addr = value[CM_W+:OM_ADDR_W];
         wire [SEQ_W-1:0] place = pop_seq[Q] + k;
         assign slot_of[Q][k] = value;
-        always_comb begin
-          if (!rst && k < tag_count[Q]) begin
-            h_entry :
-            assert (state[bank][addr] == CELL_QUEUED && cls[bank][addr] == c
-                && seq[bank][addr] == place);
-          end
-        end
+        assign entry_ok[Q*TAG_DEPTH+k] = k >= tag_count[Q] || (state[bank][addr] == CELL_QUEUED
+            && cls[bank][addr] == c && seq[bank][addr] == place);
       end
-      always_comb begin
-        if (!rst) begin
-          h_tag_count :
-          assert (tag_count[Q] == push_seq[Q] - pop_seq[Q] && tag_count[Q] <= TAG_DEPTH);
-          h_tag_tail : assert ({tail_row, tail_lane} == tail_flat);
-          if (tag_count[Q] != 0) h_tag_head : assert (tag_head[Q] == slot_of[Q][0]);
-        end
-      end
+      assign tag_ok[Q] = tag_count[Q] == push_seq[Q] - pop_seq[Q] && tag_count[Q] <= TAG_DEPTH
+          && {tail_row, tail_lane} == tail_flat
+          && (tag_count[Q] == 0 || tag_head[Q] == slot_of[Q][0]);
     end
   end
 
   // induction invariants, watched cell
   always_comb begin
+    watch_ok = written + queued + requested + done <= 1;
+    if (written || queued || requested || done) begin
+      watch_ok = watch_ok && watch_bank == wlink * MOD_PORTS + wport && wclass < CLASSES;
+    end
+    if (written) begin
+      watch_ok = watch_ok && !write_cycle && state[watch_bank][watch_addr] == CELL_PUSHING
+          && cls[watch_bank][watch_addr] == wclass;
+    end
+    if (queued) begin
+      watch_ok = watch_ok && state[watch_bank][watch_addr] == CELL_QUEUED
+          && cls[watch_bank][watch_addr] == wclass
+          && seq[watch_bank][watch_addr] - pop_seq[wqueue] == ahead;
+    end
+    if (requested) watch_ok = watch_ok && state[watch_bank][watch_addr] == CELL_RELEASING;
+    if (done) watch_ok = watch_ok && state[watch_bank][watch_addr] == CELL_FREE;
+  end
+
+  // The invariants are gathered in four groups: banks and pending pushes,
+  // addresses, tag FIFOs, watched cell. A job can assert one group while it
+  // assumes every group in the cycle before, which makes its induction step
+  // far smaller.
+  wire [3:0] group_ok = {watch_ok, &entry_ok && &tag_ok, &addr_ok, &bank_ok && &push_ok};
+  logic past_ok;
+  logic past_valid;
+
+  always_ff @(posedge clk) begin
+    past_valid <= !rst;
+    past_ok <= &group_ok;
+  end
+
+  always_comb begin
     if (!rst) begin
-      h_watch_one : assert (written + queued + requested + done <= 1);
-      if (written || queued || requested || done) begin
-        h_watch_where : assert (watch_bank == wlink * MOD_PORTS + wport && wclass < CLASSES);
-      end
-      if (written) begin
-        h_watch_written :
-        assert (!write_cycle && state[watch_bank][watch_addr] == CELL_PUSHING
-            && cls[watch_bank][watch_addr] == wclass);
-      end
-      if (queued) begin
-        h_watch_queued :
-        assert (state[watch_bank][watch_addr] == CELL_QUEUED
-            && cls[watch_bank][watch_addr] == wclass
-            && seq[watch_bank][watch_addr] - pop_seq[wqueue] == ahead);
-      end
-      if (requested) begin
-        h_watch_requested : assert (state[watch_bank][watch_addr] == CELL_RELEASING);
-      end
-      if (done) h_watch_done : assert (state[watch_bank][watch_addr] == CELL_FREE);
+      if (past_valid) assume (past_ok);
+      if (INV_GROUP < 0 || INV_GROUP == 0) h_banks : assert (group_ok[0]);
+      if (INV_GROUP < 0 || INV_GROUP == 1) h_addresses : assert (group_ok[1]);
+      if (INV_GROUP < 0 || INV_GROUP == 2) h_tags : assert (group_ok[2]);
+      if (INV_GROUP < 0 || INV_GROUP == 3) h_watch : assert (group_ok[3]);
     end
   end
 `endif
