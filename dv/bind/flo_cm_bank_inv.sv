@@ -22,6 +22,7 @@ module flo_cm_bank_inv #(
   logic out_of_order;
   logic lists_bad;
   logic free_bad;
+  logic links_bad;
 
   // list and free-list registers against the stored cells, the twins of the
   // induction invariants of the proof, checked before this cycle's update
@@ -61,6 +62,7 @@ module flo_cm_bank_inv #(
       out_of_order <= 1'b0;
       lists_bad <= 1'b0;
       free_bad <= 1'b0;
+      links_bad <= 1'b0;
     end else begin
       automatic logic [CM_DEPTH-1:0] used = in_use;
       if (!lists_ok()) lists_bad <= 1'b1;
@@ -72,6 +74,17 @@ module flo_cm_bank_inv #(
         if (cells[l].size() != 0) void'(cells[l].pop_front());
         used[addr] = 1'b0;
         freed.push_back(addr);
+      end
+      // a link is written only at an enqueue behind a stored cell, from the
+      // newest cell to the new one
+      if (flo_cm_bank.next_ram.wr_en) begin
+        automatic int l = flo_cm_bank.wr_loc;
+        automatic int size = cells[l].size();
+        if (!flo_cm_bank.do_write || size == 0 || flo_cm_bank.next_ram.wr_addr != cells[l][size-1]
+            || flo_cm_bank.next_ram.wr_data[CM_ADDR_W-1:0] != flo_cm_bank.alloc_addr)
+          links_bad <= 1'b1;
+      end else if (flo_cm_bank.do_write && cells[flo_cm_bank.wr_loc].size() != 0) begin
+        links_bad <= 1'b1;
       end
       if (flo_cm_bank.do_write) begin
         automatic int addr = flo_cm_bank.alloc_addr;
@@ -97,6 +110,9 @@ module flo_cm_bank_inv #(
 
   a_free_list :
   assert property (@(posedge clk) disable iff (rst) !free_bad);
+
+  a_links :
+  assert property (@(posedge clk) disable iff (rst) !links_bad);
 
 endmodule
 

@@ -20,9 +20,13 @@ module flo_im_disp_inv #(
   int queue_cm[MOD_PORTS][QUEUES];
   logic second_cm;
 
-  // pool use of every CM bank, the sum of max(0, k - 1) over its locations
+  // pool use of every CM bank, the sum of max(0, k - 1) over its locations,
+  // the same sum of every location over the center modules, and the copies
+  // in each center module
   int pool[CENTERS][MODULES];
   int class_pool[CENTERS][MODULES][CLASSES];
+  int held_sum[MODULES][BANK_LOCS];
+  int cm_cells[CENTERS];
 
   // caps may be lowered at run time, so room is checked against the largest since reset
   logic [CAP_W-1:0] loc_cap_max;
@@ -40,6 +44,8 @@ module flo_im_disp_inv #(
     location_cells[j][o][l] = updated;
     pool[j][o] += shared;
     class_pool[j][o][l%CLASSES] += shared;
+    held_sum[o][l] += shared;
+    cm_cells[j] += step;
   endfunction
 
   // The tables change in place, entry by entry, rather than being copied whole
@@ -54,6 +60,8 @@ module flo_im_disp_inv #(
       end
       foreach (pool[j, o]) pool[j][o] = 0;
       foreach (class_pool[j, o, p]) class_pool[j][o][p] = 0;
+      foreach (held_sum[o, l]) held_sum[o][l] = 0;
+      foreach (cm_cells[j]) cm_cells[j] = 0;
       second_cm <= 1'b0;
       loc_cap_max <= '0;
       foreach (class_cap_max[p]) class_cap_max[p] <= '0;
@@ -99,13 +107,17 @@ module flo_im_disp_inv #(
       for (int j = 0; j < CENTERS; j++) begin
         if (flo_im_disp.resync[j]) begin
           for (int o = 0; o < MODULES; o++) begin
-            for (int l = 0; l < BANK_LOCS; l++) location_cells[j][o][l] = 0;
+            for (int l = 0; l < BANK_LOCS; l++) begin
+              if (location_cells[j][o][l] > 1) held_sum[o][l] -= location_cells[j][o][l] - 1;
+              location_cells[j][o][l] = 0;
+            end
             pool[j][o] = 0;
             for (int p = 0; p < CLASSES; p++) class_pool[j][o][p] = 0;
           end
           foreach (queue_cells[a, q]) begin
             if (queue_cm[a][q] == j) queue_cells[a][q] = 0;
           end
+          cm_cells[j] = 0;
         end
       end
 
@@ -172,6 +184,41 @@ module flo_im_disp_inv #(
       assert property (@(posedge clk) disable iff (rst) &location_ok)
       else $error("locations of CM %0d OM %0d, mismatch map %h", j, o, ~$sampled(location_ok));
     end
+  end
+
+  // registered caps follow the cap registers a cycle later, clamped to the share
+  function automatic logic [CAP_W-1:0] clamp(logic [CAP_W-1:0] cap);
+    return cap > CM_CLASS_SHARE ? CAP_W'(CM_CLASS_SHARE) : cap;
+  endfunction
+
+  a_loc_cap :
+  assert property (@(posedge clk) disable iff (rst)
+      flo_im_disp.u_credit.loc_cap == clamp($past(flo_im_disp.cm_loc_cap)));
+
+  for (genvar p = 0; p < CLASSES; p++) begin : g_cap
+    a_class_cap :
+    assert property (@(posedge clk) disable iff (rst)
+        flo_im_disp.u_credit.class_cap[p*CAP_W+:CAP_W]
+        == clamp($past(flo_im_disp.cm_class_cap[p*CAP_W+:CAP_W])));
+  end
+
+  // copies of every center module, and the summed pool of every location
+  // over the center modules, which a resynchronization must take back exactly
+  for (genvar j = 0; j < CENTERS; j++) begin : g_load
+    a_load :
+    assert property (@(posedge clk) disable iff (rst)
+        flo_im_disp.u_credit.g_cm[j].load_reg == cm_cells[j]);
+  end
+
+  for (genvar o = 0; o < MODULES; o++) begin : g_total
+    logic [BANK_LOCS-1:0] total_ok;
+    for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
+      assign total_ok[l] = flo_im_disp.u_credit.g_total[o].g_loc[l].total_reg == held_sum[o][l];
+    end
+
+    a_total :
+    assert property (@(posedge clk) disable iff (rst) &total_ok)
+    else $error("summed pools of OM %0d, mismatch map %h", o, ~$sampled(total_ok));
   end
 
 endmodule

@@ -21,6 +21,7 @@ module flo_im_store_inv #(
   logic out_of_order;
   logic lists_bad;
   logic free_bad;
+  logic links_bad;
 
   // list and free-list registers against the stored cells, the twins of the
   // induction invariants of the proof, checked before this cycle's update
@@ -75,6 +76,7 @@ module flo_im_store_inv #(
       out_of_order <= 1'b0;
       lists_bad <= 1'b0;
       free_bad <= 1'b0;
+      links_bad <= 1'b0;
     end else begin
       automatic logic [IM_DEPTH-1:0] used = in_use;
       if (!lists_ok()) lists_bad <= 1'b1;
@@ -89,6 +91,17 @@ module flo_im_store_inv #(
         if (cells[q].size() != 0) void'(cells[q].pop_front());
         used[addr] = 1'b0;
         freed.push_back(addr);
+      end
+      // a link is written only at an enqueue behind a stored cell, from the
+      // newest cell to the new one
+      if (flo_im_store.next_ram.wr_en) begin
+        automatic int q = flo_im_store.pend_queue;
+        automatic int size = cells[q].size();
+        if (!flo_im_store.enq || size == 0 || flo_im_store.next_ram.wr_addr != cells[q][size-1]
+            || flo_im_store.next_ram.wr_data != flo_im_store.alloc_addr)
+          links_bad <= 1'b1;
+      end else if (flo_im_store.enq && cells[flo_im_store.pend_queue].size() != 0) begin
+        links_bad <= 1'b1;
       end
       if (flo_im_store.enq) begin
         automatic int addr = flo_im_store.alloc_addr;
@@ -114,6 +127,9 @@ module flo_im_store_inv #(
 
   a_free_list :
   assert property (@(posedge clk) disable iff (rst) !free_bad);
+
+  a_links :
+  assert property (@(posedge clk) disable iff (rst) !links_bad);
 
   a_release :
   assert property (@(posedge clk) disable iff (rst)
