@@ -244,9 +244,11 @@ module fv_cm_bank #(
         && seq[a] - deq_seq[owner[a]] < stored[owner[a]]
         && (seq[a] == enq_seq[owner[a]] - 1'b1
         || (n < CM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1))));
-    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < CM_DEPTH
-        && ring_offset(seq[a]) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a))
-        && (ring_offset(a) >= free_count || (f < fresh && !used[f] && seq[f] == a));
+    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < CM_DEPTH && ring_offset(
+        seq[a]
+    ) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a)) && (ring_offset(
+        a
+    ) >= free_count || (f < fresh && !used[f] && seq[f] == a));
   end
 
   assign group_ok = {&free_ok, &addr_ok, &list_ok, count_ok};

@@ -115,7 +115,7 @@ module fv_im_credit #(
         else if (|ret_lost[j*MODULES+:MODULES]) lost[j] <= 1'b1;
         for (int o = 0; o < MODULES; o++) begin
           for (int l = 0; l < BANK_LOCS; l++) begin
-            automatic int e = j * MODULES + o;
+            automatic int   e = j * MODULES + o;
             automatic logic sent = charge_vld[j] && charge_om[e] && charge_loc(j) == l;
             automatic logic back = (ret_vld[e] || ret_lost[e]) && ret_loc[e*LOC_W+:LOC_W] == l;
             cells[j][o][l] <= cells[j][o][l] + sent - back;

@@ -284,7 +284,7 @@ module fv_im_store #(
   for (genvar a = 0; a < IM_DEPTH; a++) begin : g_addr
     wire [IM_ADDR_W-1:0] n = u_store.next_ram.flops.mem_reg[a];
     wire [IM_ADDR_W-1:0] f = u_store.free_ram.flops.mem_reg[a];
-    wire [QUEUE_W-1:0] q = owner[a];
+    wire [  QUEUE_W-1:0] q = owner[a];
     wire [IM_ADDR_W-1:0] p = prev[a];
     assign addr_ok[a] = !used[a] || (a < fresh && q < QUEUES
         && seq[a] - deq_seq[q] < stored[q]
@@ -292,9 +292,11 @@ module fv_im_store #(
         && seq[p] == seq[a] - 1'b1 && u_store.next_ram.flops.mem_reg[p] == a))
         && (seq[a] == enq_seq[q] - 1'b1
         || (n < IM_DEPTH && used[n] && owner[n] == q && seq[n] == seq[a] + 1'b1)));
-    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < IM_DEPTH
-        && ring_offset(seq[a]) < free_count && u_store.free_ram.flops.mem_reg[seq[a]] == a))
-        && (ring_offset(a) >= free_count || (f < fresh && !used[f] && seq[f] == a));
+    assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < IM_DEPTH && ring_offset(
+        seq[a]
+    ) < free_count && u_store.free_ram.flops.mem_reg[seq[a]] == a)) && (ring_offset(
+        a
+    ) >= free_count || (f < fresh && !used[f] && seq[f] == a));
   end
 
   wire [3:0] group_ok = {&free_ok, &addr_ok, &queue_ok, count_ok && &pending_ok};
