@@ -5,12 +5,16 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the eleven properties below, five are proved only to a bound. Each unit has a
-harness in ``dv/formal`` that instantiates the unit, drives its inputs freely
-within the rules of its interface, keeps a shadow count of what has been sent
-and not yet returned, and checks the invariants as immediate assertions.
+the thirteen properties below, ``make formal`` proves five only to a bound,
+and ``make formal-induct`` proves one of those five, the OM bank's, without a
+bound. Each unit has a harness in ``dv/formal`` that instantiates the unit,
+drives its inputs freely within the rules of its interface, keeps a shadow
+count of what has been sent and not yet returned, and checks the invariants
+as immediate assertions.
 ``make formal`` runs every job and fails on any result other than a pass, an
-undecided proof or a time-out included.
+undecided proof or a time-out included. ``make formal-induct`` runs the
+k-induction of the three cell stores, which takes too long for CI, and fails
+in the same way.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -27,6 +31,8 @@ Harness             Unit                        Twin in the top-level tests
 ``fv_im_store``     ``flo_im_store``            ``flo_im_store_inv``
 ``fv_om_bank``      ``flo_om``                  ``flo_om_bank_inv``
 ``fv_egress``       ``flo_egress``              ``flo_egress_inv``
+``fv_im_credit``    ``flo_im_credit``           ``flo_im_disp_inv``
+``fv_im_queue``     ``flo_im_queue``            ``flo_im_disp_inv``
 ==================  ==========================  ==============================
 
 Properties
@@ -60,6 +66,23 @@ any later one. The same holds for a watched cell in its IM queue and, in the
 OM, for a watched cell in its (port, class) queue, from the bank write to the
 release of its address.
 
+Resynchronization. A fence that repairs a lost return ends with a
+resynchronization of the fenced center module j. In the cycle after it, every
+count that the dispatcher keeps toward j is zero: the location, pool,
+class-pool and load counts of ``flo_im_credit`` and the in-flight count of
+every queue of ``flo_im_queue`` that is pinned to j. While no return of j has
+been lost since its last resynchronization, every location count and in-flight
+count toward j equals the copies granted to j and not yet returned, and after
+a loss each is at least that number. The resynchronization therefore makes the
+credit invariant hold again. At all times the summed pool count of every
+location over the center modules equals the sum of ``max(0, k - 1)`` over its
+per-module counts, so a resynchronization takes back exactly the pool cells of
+j, and a queue holds copies in its pinned module only. Of the load count of a
+module only the clearing is proved here. With its sum over the twelve location
+counts of the module as an invariant, the credit job was stopped at its 300 s
+limit twice, so its exactness rests on the bounded dispatcher job and on
+``a_load`` of the twin.
+
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
 ``MODULES * (MOD_PORTS + 1)`` read cycles, which is six slots at C(2,2,2). The
@@ -80,43 +103,70 @@ Results
 
 Times are the wall-clock times of each job in one run of ``make formal`` with
 Yosys 0.69 on the development machine, which was heavily shared with other
-jobs (load average near 30 on eight cores). The target runs two jobs at a
-time and took 187 s. Each job has the time limit in its ``.sby`` file, and a
+jobs. The target runs two jobs at a time and took 385 s in its last whole run, in which the IM queue job failed
+induction on a sum that wrapped in its drain assumption. That was mended, and
+the job then passed alone in 24 s. Each job has the time limit in its ``.sby`` file, and a
 job that runs past it fails the target. A bounded proof covers the given
 number of cycles from reset.
 
-========================  =============  ============  ============  =================  ======  ======  =====
-Property                  Scope          Abstraction   Engine        Depth              Result  Time    Limit
-========================  =============  ============  ============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    25 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices  bounded, 10        pass    25 s    600 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    4 s     120 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices  k-induction, 4     pass    4 s     120 s
-class-0 service bound     flo_egress     1, 10         smtbmc yices  k-induction, 16    pass    16 s    300 s
-bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices  k-induction, 16    pass    19 s    300 s
-return delivery           flo_credit     1             smtbmc yices  k-induction, 20    pass    1 s     120 s
-tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices  k-induction, 4     pass    6 s     120 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices  bounded, 12        pass    55 s    300 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3      bounded, 15        pass    60 s    300 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3      bounded, 16        pass    118 s   300 s
-========================  =============  ============  ============  =================  ======  ======  =====
+========================  =============  ============  ===============  =================  ======  ======  =====
+Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
+========================  =============  ============  ===============  =================  ======  ======  =====
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    33 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    33 s    600 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    16 s    120 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    16 s    120 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    30 s    300 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    43 s    300 s
+return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    3 s     120 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    15 s    120 s
+credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    101 s   300 s
+in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    24 s    300 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    140 s   300 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    71 s    300 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    184 s   300 s
+========================  =============  ============  ===============  =================  ======  ======  =====
 
-The three cell-store proofs are bounded because k-induction with the shadow
-invariants below did not finish. For the CM bank (24 addresses), the
-induction step at depth 1 with every invariant was stopped undecided at its
-10-minute limit. Two earlier runs without the free-space count (``h_space``)
-were stopped after 10 minutes each, one with the memories as SMT arrays and
-one with them mapped to flops, and abc pdr on the mapped model was still
-adding frames after 3 minutes. The IM store (138 addresses) was stopped at
-the same limit with every invariant, and after 25 minutes in an earlier run
-without ``h_admitted``. The OM bank was stopped after 6 minutes. Runs with fewer invariants failed induction within a
-minute and were mended, so the remaining set is believed to be inductive, but
-this is not shown. A likely cause is that the step must rule out states in
-which distinct addresses would outnumber the places that hold them, a
-counting argument that SAT solvers handle poorly. These harnesses are kept in
-``dv/formal/induct`` with the invariants enabled (``-DINDUCTION``), and
-``make formal-induct`` runs them outside CI. The bounded jobs in
-``make formal`` run the same harnesses without the shadow.
+The cell-store jobs of ``make formal`` are bounded. Their k-induction runs
+in ``make formal-induct`` (``dv/formal/induct``), on the same harnesses with
+the shadow invariants below enabled (``-DINDUCTION``). Earlier runs of it were
+stopped undecided after 10 to 25 minutes, and two faults of the harnesses were
+behind that. The total of stored cells was the sum of the per-location counts
+in a register too narrow for it, so the step had to rule out states with a
+wrapped total by counting cells along the lists. The number of used addresses
+was a population count, and its change at a free address that the solver
+does not know is again a counting argument. The total is now wide enough, and
+the population count is gone, because the free-space relation needs only the
+counters. The invariants are also gathered in four groups, and each of four
+jobs asserts one group while it assumes all four in the cycle before
+(``INV_GROUP``). This is sound, because the four steps together make the
+induction step of the conjunction, and every job checks the base case. In the
+IM store the places of the cells of a queue, which an inverse map of 2,560
+entries had kept distinct, are now tied together through the predecessor of
+each cell, and the oldest cell through the head register.
+
+=========================  ============  ===============  ==============  ======================  ===========
+Property                   Scope         Engine           Depth           Result                  Time
+=========================  ============  ===============  ==============  ======================  ===========
+OM bank order and reuse    flo_om        smtbmc bitwuzla  k-induction, 1  pass                    1,462 s
+CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
+IM queue order and reuse   flo_im_store  smtbmc bitwuzla  k-induction, 1  not run, bounded 15     
+=========================  ============  ===============  ==============  ======================  ===========
+
+The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
+bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
+has a limit of 30 minutes. In the CM bank, the counts and pipeline group
+passed in 218 s, the address group (distinct places, fresh addresses, windows
+and links) was stopped undecided at its 30-minute limit, and the list group
+had run 9 minutes without an answer when it was stopped to free the machine.
+The free-list group was not run. The CM bank therefore stays bounded at 12
+cycles. Its distinct places are stated pairwise, unlike the OM, where the tag
+FIFO entries name each place once, and stating them through each cell's
+predecessor, as the IM store now does, is the next step. The IM store's
+four-group job with the changes above did not get a turn on the shared
+machine. Before the population count was removed, a single job with every
+invariant and the predecessor form ran 13 minutes in its induction step
+without an answer and was stopped, so the IM store stays bounded at 15 cycles.
 
 The IM store bound of 15 cycles covers up to seven enqueues and the dequeues
 between them, far from the 138 writes that address reuse needs. The OM bound
@@ -185,6 +235,17 @@ Abstractions
     row, flush is off, and pause and the quanta are free.
 11. For the bulk-class bound no class-0 cell is ever queued, and the watched
     bulk class of each port takes any value in reset and keeps it.
+12. The resynchronization harnesses drive ``flo_im_credit`` and
+    ``flo_im_queue`` alone, with free charges, grants, returns and
+    resynchronizations. A return may be lost, which takes a copy out of its
+    module without reaching the unit. A charge takes a location only while
+    its room flag (``cred1``) is set. A grant takes a queue with a cell, to
+    its pinned module while the queue is not free, and keeps its in-flight
+    count within ``MODULES * (CM_CLASS_SHARE + 1)``, which the credit counts
+    ensure in the dispatcher. The member set of a multicast grant is read
+    from the unit's member FIFO (``mc_omset``). At a resynchronization of j,
+    no copy of the input module is in j, and j gets no charge or grant and
+    sends no return in that cycle.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -223,14 +284,22 @@ head and tail                 the head and tail register of a non-empty queue
                               flag or live bit matches the count
 links                         the next pointer of every stored cell but the
                               newest names the cell one place behind it
-distinct                      no two stored cells share a queue and a place
+distinct                      no two stored cells share a location and a
+                              place (CM bank)
+predecessor                   the oldest stored cell of a queue is the one the
+                              head register names, or the pointer just read
+                              while a read completes, and every other stored
+                              cell is named by the next pointer of the stored
+                              cell one place ahead of it (IM store)
 fresh                         no address at or above the fresh counter is used
 free list                     every free address below the fresh counter sits
                               in a slot of the free list's window, and every
                               slot of the window holds a free address that
                               names that slot
-counts                        used addresses plus free list entries plus
-                              fresh addresses equal the depth
+counts                        stored cells plus free list entries plus
+                              fresh addresses equal the depth, and each
+                              queue's count and waiting count match the
+                              shadow
 pipeline                      a granted or picked cell is its queue's head,
                               and the successor read for it (or forwarded)
                               is the next pointer of that cell
@@ -245,7 +314,17 @@ The twins of these invariants run in every top-level test: ``a_lists`` and
 head, tail, pipeline, successor and free-list registers with a queue model of
 the stored and freed addresses, and ``a_bank_state`` of ``flo_om_bank_inv``
 compares the used maps, the free address, the tag counts and each tag FIFO
-head with the model. The class-0 bound of the egress has its twin in
+head with the model. ``a_links`` of ``flo_cm_bank_inv`` and
+``flo_im_store_inv`` checks that a next pointer is written only at an
+enqueue behind a stored cell, at the newest cell and naming the new one,
+which together with the successor check stands for the links and
+predecessor invariants. ``a_load`` and ``a_total`` of ``flo_im_disp_inv``
+check the load of every center module and the summed pool count of every
+location against the grants and returns, across every resynchronization,
+and ``a_loc_cap`` and ``a_class_cap`` check that the dispatcher's registered
+caps follow the cap registers, clamped to the class share, as the credit
+proof assumes.
+The class-0 bound of the egress has its twin in
 ``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
 in place of ``READY_GAP``, and the bulk-class bound has its twin there too,
 counted only while no class-0 cell is queued.
@@ -307,7 +386,15 @@ that counted the DWRR refills while a bulk class waited held from reset for
 deficits. Class 0 can hold the bulk classes back without limit by design, so
 a bound in cycles for them also needs a limit on class-0 traffic.
 
-The dispatcher's credit and one-CM invariants stay bounded at 10 cycles, and
-the progress bounds of its class-0 grants and of free queues are not stated.
-The resynchronization of the credit counts at the end of a fence is in no
-proof.
+The dispatcher's credit and one-CM invariants stay bounded at 10 cycles as a
+whole. Its two count units are proved unbounded alone (``fv_im_credit`` and
+``fv_im_queue``), but the matching pipeline between them is not, and the
+progress bounds of its class-0 grants and of free queues are not stated,
+because the dispatcher is being changed.
+
+The resynchronization proofs assume that the fenced module holds no copy of
+the input module when its counts are cleared. ``flo_fence`` provides this by
+clearing only after the module's CM banks have been empty for ``SETTLE``
+cycles in a row, which covers the returns still on the return network, but the
+fence unit itself is in no proof, and neither is the repair of the CM to OM
+counts (``resync_cm``).

@@ -72,7 +72,7 @@ targets:
 In the last fresh clone on eight cores, `.ci/run` passed lint, test (122 passed, with the listed known issues failing as listed) and elab in 32 minutes, and then stopped on the coverage build, which could not link two checkers. After the fix, `make coverage formal mutants JOBS=8` passed in a fresh clone in 8 minutes: 93.1% of lines, 94.2% of branches and 32 of 32 cover points, every formal job, and 36 of 36 mutant rows. The whole `.ci/run` has not been repeated since. Its targets took about an hour on two cores before the 36 containment, isolation and rate tests joined the `ci` list (`dv/tests/README.rst`, CI run time). Those 36 tests summed to 58 minutes of test time in this run (147 minutes for all tests), which adds an estimated 30 minutes on two cores, so an estimated 90 minutes in all, inside the two-hour limit but not timed.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
-alone), `make formal-induct` (k-induction of the cell stores, undecided),
+alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
 `make model` (Murphi models, needs rumur), `make synth SYN_TOP=unit`,
 `make synth-units`, `make synth` (the whole design in two levels),
 `make pnr`, `make equiv` and `make gate-test` (a top-level test on the
@@ -150,7 +150,8 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.1% of lines (391 of 420), 94.2% of branches (669 of 710), 32 of 32 cover points, 278 s with eight jobs | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 11 properties pass, 5 of them bounded at 10 to 16 cycles; egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, both by k-induction; 187 s with two jobs | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 13 properties pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 385 s with two jobs in the last whole run, in which the IM queue job failed on a harness fault that was then mended (alone it passes in 24 s) | | `make formal` (`doc/formal.rst`) |
+| unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
@@ -338,7 +339,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Two checkers are left out of the coverage build | Verilator cannot link the upward names of `flo_om_bank_inv` and `flo_im_drop_chk`, so `make coverage` builds without them (`FLO_COVERAGE_BUILD`). They are bound in every `make test` run in the simulator. Passing their signals through the bind, as the other checkers do, would bring them back. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
+| Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
 | Uniform load 0.95 below 0.99 in short runs when m = n | 0.983 at C(4,4,4) over 2,000 cycles (`uniform`, which passed at 0.995 before the dispatcher change that lifted the unbalanced sweep), 0.984 at C(4,4,4) with two classes and 0.981 at lag 0. The IM park cap and the summed CM cap moved them from 0.985, 0.984 and 0.985, and moved C(2,2,2) from 0.978 to 0.991, which passes. Over 50,000 to 100,000 cycles they deliver 0.999 to 1.000. The slot monitor (`dv/bind/flo_slot_mon.sv`) puts the loss of `uniform` in the matching: 5.1% of IM link slots stay idle while every bank that could use them is matched to another link, and 0.54% are dropped by the correction or lost in the class-0 pass. Credit costs nothing (0.02%). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 42.7% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. |
