@@ -101,49 +101,49 @@ A bound of one fails from reset within six cycles, so two is exact.
 Results
 -------
 
-Times are the wall-clock times of each job in one run of ``make formal`` with
-Yosys 0.69 on the development machine, which was heavily shared with other
-jobs. The target runs two jobs at a time and took 385 s in its last whole run, in which the IM queue job failed
-induction on a sum that wrapped in its drain assumption. That was mended, and
-the job then passed alone in 24 s. Each job has the time limit in its ``.sby`` file, and a
-job that runs past it fails the target. A bounded proof covers the given
-number of cycles from reset.
+Times are the wall-clock times of each job in one run of ``make formal``, two
+jobs at a time, with Yosys 0.69 on the development machine, which was shared
+with other jobs. The run took 189 s, every job passing. Each job has the time
+limit in its ``.sby`` file, and a job that runs past it fails the target. A
+bounded proof covers the given number of cycles from reset.
 
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
 ========================  =============  ============  ===============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    33 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    33 s    600 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    16 s    120 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    16 s    120 s
-class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    30 s    300 s
-bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    43 s    300 s
-return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    3 s     120 s
-tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    15 s    120 s
-credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    101 s   300 s
-in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    24 s    300 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    140 s   300 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    71 s    300 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    184 s   300 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    27 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    27 s    600 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    4 s     120 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    4 s     120 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    11 s    300 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    17 s    300 s
+return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    2 s     120 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    5 s     120 s
+credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    65 s    300 s
+in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    15 s    300 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    51 s    300 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    55 s    300 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    85 s    300 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
 
-The cell-store jobs of ``make formal`` are bounded. Their k-induction runs
-in ``make formal-induct`` (``dv/formal/induct``), on the same harnesses with
-the shadow invariants below enabled (``-DINDUCTION``). Earlier runs of it were
-stopped undecided after 10 to 25 minutes, and two faults of the harnesses were
-behind that. The total of stored cells was the sum of the per-location counts
-in a register too narrow for it, so the step had to rule out states with a
-wrapped total by counting cells along the lists. The number of used addresses
-was a population count, and its change at a free address that the solver
-does not know is again a counting argument. The total is now wide enough, and
-the population count is gone, because the free-space relation needs only the
-counters. The invariants are also gathered in four groups, and each of four
-jobs asserts one group while it assumes all four in the cycle before
-(``INV_GROUP``). This is sound, because the four steps together make the
-induction step of the conjunction, and every job checks the base case. In the
-IM store the places of the cells of a queue, which an inverse map of 2,560
-entries had kept distinct, are now tied together through the predecessor of
-each cell, and the oldest cell through the head register.
+The cell-store jobs of ``make formal`` are bounded. Their k-induction runs in
+``make formal-induct`` (``dv/formal/induct``), on the same harnesses with the
+shadow invariants below enabled (``-DINDUCTION``). Earlier runs of it were
+stopped undecided after 10 to 25 minutes. Two faults of the CM and IM
+harnesses made the step harder than it needs to be. The total of stored cells
+was the sum of the per-location counts in a register too narrow for it, so the
+step had to rule out states with a wrapped total by counting cells along the
+lists. The number of used addresses was a population count, and its change at
+a free address that the solver does not know is again a counting argument. The
+total is now wide enough, and the population count is gone, because the
+free-space relation needs only the counters. The invariants are also gathered
+in four groups, and each of four jobs asserts one group while it assumes all
+four in the cycle before (``INV_GROUP``). This is sound, because the four
+steps together make the induction step of the conjunction, and every job
+checks the base case. The OM bank, whose harness had neither fault, closed
+once its invariants were split this way. In the IM store the places of the
+cells of a queue, which an inverse map of 2,560 entries had kept distinct, are
+now tied together through the predecessor of each cell, and the oldest cell
+through the head register.
 
 =========================  ============  ===============  ==============  ======================  ===========
 Property                   Scope         Engine           Depth           Result                  Time

@@ -150,7 +150,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.1% of lines (391 of 420), 94.2% of branches (669 of 710), 32 of 32 cover points, 278 s with eight jobs | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 13 properties pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 385 s with two jobs in the last whole run, in which the IM queue job failed on a harness fault that was then mended (alone it passes in 24 s) | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 13 properties pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 189 s with two jobs | | `make formal` (`doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
