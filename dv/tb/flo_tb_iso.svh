@@ -108,9 +108,14 @@
   // watched flow's rate counts the window from watch_from cycles on, where it runs
   task automatic iso_compare(int warm, int watch_from, int watch_port, int watch_class,
                              real watch_load, input string what);
+    for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
+    iso_report(watch_from, watch_port, watch_class, watch_load, what);
+  endtask
+
+  task automatic iso_report(int watch_from, int watch_port, int watch_class, real watch_load,
+                            input string what);
     int  change;
     real rates  [2];
-    for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
     change = flo_model_flow_change(100);
     foreach (rates[run])
       rates[run] = real'(watched_cells[run]) / real'(line_slots(cycles - watch_from));
@@ -224,6 +229,67 @@
              (", then into group %0d (ports 0x%0h)", group, map) : "");
     iso_compare(warm, 0, beside, cls, rate, $sformatf(
                 "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
+  endtask
+
+  // multicast and unicast cells of input module 0 into each center module, by run
+  longint spread_cells[2][2][CENTERS];
+  int spread_run = -1;
+
+`ifndef FLO_NETLIST
+  always @(posedge clk) begin
+    if (!rst && spread_run >= 0)
+      for (int k = 0; k < CENTERS; k++)
+      if (dut.im_link_vld[k] && dut.im_link_sop[k])
+        spread_cells[spread_run][dut.im_link_data[k*LINK_BITS+10]][k]++;
+  end
+`endif
+
+  // every input of input module 0 sends a multicast burst of one class in turn to a group with a
+  // paused member, so each burst finds the queues before it parked and is placed on another
+  // center module, then a line-rate unicast flow of that class runs from input 0 to the next port
+  // of the paused member's output module
+  task automatic test_pause_spread();
+    int warm = 1000;
+    int burst = 300;
+    int settle = 200;
+    int cls = 2;
+    real load = 0.45;
+    int member = MOD_PORTS;
+    int beside = MOD_PORTS + 1;
+    int group = 7;
+    longint map = (64'h1 << member) | (64'h1 << (PORTS - MOD_PORTS));
+    int beside_from;
+    string counts;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    beside_from = 40 + MOD_PORTS * burst + settle;
+    iso_clear();
+    iso_group(group, map);
+    for (int a = 0; a < MOD_PORTS; a++)
+      iso_feed(FEED_MULTICAST, a, group, cls, load, warm + 40 + a * burst,
+               warm + 40 + (a + 1) * burst);
+    iso_pause(member, cls, warm);
+    iso_feed(FEED_PACED, 0, beside, cls, 1.0, warm + beside_from, -1);
+    $display(
+        "%s: ports 0 to %0d send multicast of class %0d at %.2f in turn, %0d cycles each, to group %0d (ports 0x%0h), port %0d paused",
+        test_name, MOD_PORTS - 1, cls, load, burst, group, map, member);
+    foreach (spread_cells[run, kind, k]) spread_cells[run][kind][k] = 0;
+    for (int run = 0; run < 2; run++) begin
+      spread_run = run;
+      iso_run(run, warm, beside, cls);
+    end
+    spread_run = -1;
+`ifndef FLO_NETLIST
+    for (int run = 0; run < 2; run++)
+    for (int kind = 1; kind >= 0; kind--) begin
+      counts = "";
+      for (int k = 0; k < CENTERS; k++)
+      counts = {counts, $sformatf(" %0d", spread_cells[run][kind][k])};
+      $display("%s: run %0d %s cells of input module 0 into center modules 0 to %0d:%s",
+               test_name, run, kind ? "multicast" : "unicast", CENTERS - 1, counts);
+    end
+`endif
+    iso_report(beside_from, beside, cls, 1.0, "multicast spread");
   endtask
 
   // n - 1 inputs of one input module share one port, the last input of that module sends to
@@ -380,6 +446,7 @@
     case (name)
       "pause_parked": test_pause_parked();
       "pause_in_turn": test_pause_in_turn();
+      "pause_spread": test_pause_spread();
       "hot_spot": test_hot_spot();
       "class0_free_queue": test_class0_free_queue();
       "multicast_rate": test_multicast_rate();
