@@ -374,7 +374,11 @@ now in the design or the reason for none, and the test or run that covers it.
      - top-level test ``pause_parked.multicast_only`` at C(4,4,4), which
        fails with a 1.37% change (known issue). The flow is slower in the
        run without pause, where multicast of its input is held to the rate
-       of S9, so the test measures S15 only once S9 is lifted
+       of S9, so the test measures S15 only once S9 is lifted. Top-level
+       test ``pause_spread`` at C(4,4,4) sends the multicast of the four
+       inputs of IM 0 in turn below that rate, so that their queues park on
+       all four CMs, and a class-2 line-rate flow from IM 0 to port 5
+       changed by 0.000%
    * - S16
      - At imbalance factor 1 every input of IM b sends one flow, in all four
        classes, to its own output of OM b, so the n banks need n distinct

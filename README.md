@@ -126,7 +126,9 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 42.7% with three and a multicast location, 1.37% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
-| flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.multicast`), listed below |
+| flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2 and in class 3, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`), listed below |
+| line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
+| flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
 | uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.981 to 0.991 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`), listed below |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
