@@ -442,12 +442,75 @@
     drain();
   endtask
 
+  // cells from each input module into each center module
+  longint fan_in_cells[MODULES][CENTERS];
+  bit fan_in_count;
+
+`ifndef FLO_NETLIST
+  always @(posedge clk) begin
+    if (!rst && fan_in_count)
+      for (int k = 0; k < MODULES * CENTERS; k++)
+      if (dut.im_link_vld[k] && dut.im_link_sop[k]) fan_in_cells[k/CENTERS][k%CENTERS]++;
+  end
+`endif
+
+  // the first port of every input module sends a line-rate flow to its own port of output
+  // module 0, so the flows meet only on the links from the center modules to that module
+  task automatic test_om_fan_in();
+    int warm = 1000;
+    int stagger = 24;
+    int cls = CLASSES - 1;
+    bit mixed = $test$plusargs("mixed");
+    int flows = MODULES < MOD_PORTS ? MODULES : MOD_PORTS;
+    int classes[$];
+    real worst = 2.0;
+    int worst_flow = 0;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    for (int b = 0; b < flows; b++) begin
+      classes.push_back(mixed ? b % CLASSES : cls);
+      flo_model_add_paced(b * MOD_PORTS, b, classes[b], 1.0, cycle + b * stagger, -1);
+    end
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm);
+    fan_in_count = 1'b1;
+    wait_cycles(cycles);
+    fan_in_count = 1'b0;
+    for (int b = 0; b < flows; b++) begin
+      string counts = "";
+      for (int k = 0; k < CENTERS; k++) counts = {counts, $sformatf(" %0d", fan_in_cells[b][k])};
+      $display("om_fan_in: cells of input module %0d into center modules 0 to %0d in the window:%s",
+               b, CENTERS - 1, counts);
+    end
+    for (int b = 0; b < flows; b++) begin
+      real rate = real'(count(COUNT_DELIVERED_PAIR, b * CLASSES + classes[b])) /
+          real'(line_slots(cycles));
+      $display("om_fan_in: flow %0d to %0d class %0d at %.4f of line rate", b * MOD_PORTS, b,
+               classes[b], rate);
+      if (rate < worst) begin
+        worst = rate;
+        worst_flow = b;
+      end
+    end
+    $display("RESULT om_fan_in flows=%0d min_rate=%.4f flow=%0d>%0d.%0d limit=0.99", flows, worst,
+             worst_flow * MOD_PORTS, worst_flow, classes[worst_flow]);
+    check(worst >= 0.99, $sformatf(
+          "the flow from port %0d to port %0d class %0d ran at %.4f of line rate",
+          worst_flow * MOD_PORTS,
+          worst_flow,
+          classes[worst_flow],
+          worst
+          ));
+    drain();
+  endtask
+
   task automatic test_iso(input string name);
     case (name)
       "pause_parked": test_pause_parked();
       "pause_in_turn": test_pause_in_turn();
       "pause_spread": test_pause_spread();
       "hot_spot": test_hot_spot();
+      "om_fan_in": test_om_fan_in();
       "class0_free_queue": test_class0_free_queue();
       "multicast_rate": test_multicast_rate();
       default: check(0, {"unknown test ", name});

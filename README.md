@@ -135,6 +135,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.959, 0.958, 0.951, 0.954, 0.976 | 0.92 | `make test` (`unbalanced.*.c444`) |
 | unbalanced traffic, C(4,8,4), w = 1, 2,000 cycles | 0.981, slowest flow 0.972 | 0.92, flow 0.99 | `make test` (`unbalanced.w100.c484`), listed below |
 | unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954, 0.962, slowest flow at w = 1 0.956 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
+| line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
 | multicast of one port at line rate to every port, C(4,4,4) | 0.500 of line rate | 0.99 | `make test` (`multicast_rate`), listed below |
@@ -346,6 +347,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.956 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. The slot monitor shows the w = 1 loss as placement: 1,206 of 2,574 drained class queues in `unbalanced.w100.c444` were placed on a link that another bank's queues were pinned to (S16 of `doc/design_review.rst`). A placement rule that keeps banks on links of their own lifted that test to 0.9997 and the full-size w = 1 run to 0.985 (slowest flow 0.953, 1,600 cycles), but lowered `uniform.c222` to 0.980, so it was taken back. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
+| Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing failed the line-rate phase of `lost_return`, `contain_cm_om` and `ecc_double` at C(3,3,3) with other seeds. |
+| Multicast at n = 3 with three classes loses cells | At C(3,3,2), C(3,3,3), C(3,4,3) and C(3,6,2) with three classes the dispatcher's queue pins become unknown once multicast runs beside unicast, and cells are never delivered (`multicast.c332`). Two classes at n = 3 and three classes at n = 2 and 4 pass. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
