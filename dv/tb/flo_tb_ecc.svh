@@ -277,6 +277,8 @@
       )) / real'(line_slots(
           cycles
       ));
+      $display("%s: line-rate flow %0d to %0d class %0d at %.4f", what, sources[i],
+               destinations[i], classes[i], rate);
       if (rate < worst) begin
         worst = rate;
         worst_flow = i;
