@@ -383,7 +383,10 @@ now in the design or the reason for none, and the test or run that covers it.
        the multicast location of each (IM, OM, class) as well.
      - top-level test ``pause_parked.multicast_only`` at C(4,4,4), 0.000%
        change. It failed with 1.37% while S9 held multicast of the input to
-       half of line rate in the run without pause
+       half of line rate in the run without pause. Top-level test
+       ``pause_spread`` at C(4,4,4) sends the multicast of the four inputs of
+       IM 0 in turn, so that their queues park on all four CMs, and a class-2
+       line-rate flow from IM 0 to port 5 changed by 0.000%
    * - S16
      - At imbalance factor 1 every input of IM b sends one flow, in all four
        classes, to its own output of OM b, so the n banks need n distinct

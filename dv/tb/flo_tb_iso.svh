@@ -108,9 +108,14 @@
   // watched flow's rate counts the window from watch_from cycles on, where it runs
   task automatic iso_compare(int warm, int watch_from, int watch_port, int watch_class,
                              real watch_load, input string what);
+    for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
+    iso_report(watch_from, watch_port, watch_class, watch_load, what);
+  endtask
+
+  task automatic iso_report(int watch_from, int watch_port, int watch_class, real watch_load,
+                            input string what);
     int  change;
     real rates  [2];
-    for (int run = 0; run < 2; run++) iso_run(run, warm, watch_port, watch_class);
     change = flo_model_flow_change(100);
     foreach (rates[run])
       rates[run] = real'(watched_cells[run]) / real'(line_slots(cycles - watch_from));
@@ -224,6 +229,67 @@
              (", then into group %0d (ports 0x%0h)", group, map) : "");
     iso_compare(warm, 0, beside, cls, rate, $sformatf(
                 "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
+  endtask
+
+  // multicast and unicast cells of input module 0 into each center module, by run
+  longint spread_cells[2][2][CENTERS];
+  int spread_run = -1;
+
+`ifndef FLO_NETLIST
+  always @(posedge clk) begin
+    if (!rst && spread_run >= 0)
+      for (int k = 0; k < CENTERS; k++)
+      if (dut.im_link_vld[k] && dut.im_link_sop[k])
+        spread_cells[spread_run][dut.im_link_data[k*LINK_BITS+10]][k]++;
+  end
+`endif
+
+  // every input of input module 0 sends a multicast burst of one class in turn to a group with a
+  // paused member, so each burst finds the queues before it parked and is placed on another
+  // center module, then a line-rate unicast flow of that class runs from input 0 to the next port
+  // of the paused member's output module
+  task automatic test_pause_spread();
+    int warm = 1000;
+    int burst = 300;
+    int settle = 200;
+    int cls = 2;
+    real load = 0.45;
+    int member = MOD_PORTS;
+    int beside = MOD_PORTS + 1;
+    int group = 7;
+    longint map = (64'h1 << member) | (64'h1 << (PORTS - MOD_PORTS));
+    int beside_from;
+    string counts;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    beside_from = 40 + MOD_PORTS * burst + settle;
+    iso_clear();
+    iso_group(group, map);
+    for (int a = 0; a < MOD_PORTS; a++)
+      iso_feed(FEED_MULTICAST, a, group, cls, load, warm + 40 + a * burst,
+               warm + 40 + (a + 1) * burst);
+    iso_pause(member, cls, warm);
+    iso_feed(FEED_PACED, 0, beside, cls, 1.0, warm + beside_from, -1);
+    $display(
+        "%s: ports 0 to %0d send multicast of class %0d at %.2f in turn, %0d cycles each, to group %0d (ports 0x%0h), port %0d paused",
+        test_name, MOD_PORTS - 1, cls, load, burst, group, map, member);
+    foreach (spread_cells[run, kind, k]) spread_cells[run][kind][k] = 0;
+    for (int run = 0; run < 2; run++) begin
+      spread_run = run;
+      iso_run(run, warm, beside, cls);
+    end
+    spread_run = -1;
+`ifndef FLO_NETLIST
+    for (int run = 0; run < 2; run++)
+    for (int kind = 1; kind >= 0; kind--) begin
+      counts = "";
+      for (int k = 0; k < CENTERS; k++)
+      counts = {counts, $sformatf(" %0d", spread_cells[run][kind][k])};
+      $display("%s: run %0d %s cells of input module 0 into center modules 0 to %0d:%s",
+               test_name, run, kind ? "multicast" : "unicast", CENTERS - 1, counts);
+    end
+`endif
+    iso_report(beside_from, beside, cls, 1.0, "multicast spread");
   endtask
 
   // n - 1 inputs of one input module share one port, the last input of that module sends to
@@ -376,11 +442,75 @@
     drain();
   endtask
 
+  // cells from each input module into each center module
+  longint fan_in_cells[MODULES][CENTERS];
+  bit fan_in_count;
+
+`ifndef FLO_NETLIST
+  always @(posedge clk) begin
+    if (!rst && fan_in_count)
+      for (int k = 0; k < MODULES * CENTERS; k++)
+      if (dut.im_link_vld[k] && dut.im_link_sop[k]) fan_in_cells[k/CENTERS][k%CENTERS]++;
+  end
+`endif
+
+  // the first port of every input module sends a line-rate flow to its own port of output
+  // module 0, so the flows meet only on the links from the center modules to that module
+  task automatic test_om_fan_in();
+    int warm = 1000;
+    int stagger = 24;
+    int cls = CLASSES - 1;
+    bit mixed = $test$plusargs("mixed");
+    int flows = MODULES < MOD_PORTS ? MODULES : MOD_PORTS;
+    int classes[$];
+    real worst = 2.0;
+    int worst_flow = 0;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    for (int b = 0; b < flows; b++) begin
+      classes.push_back(mixed ? b % CLASSES : cls);
+      flo_model_add_paced(b * MOD_PORTS, b, classes[b], 1.0, cycle + b * stagger, -1);
+    end
+    set_window(cycle + warm, cycle + warm + cycles);
+    wait_cycles(warm);
+    fan_in_count = 1'b1;
+    wait_cycles(cycles);
+    fan_in_count = 1'b0;
+    for (int b = 0; b < flows; b++) begin
+      string counts = "";
+      for (int k = 0; k < CENTERS; k++) counts = {counts, $sformatf(" %0d", fan_in_cells[b][k])};
+      $display("om_fan_in: cells of input module %0d into center modules 0 to %0d in the window:%s",
+               b, CENTERS - 1, counts);
+    end
+    for (int b = 0; b < flows; b++) begin
+      real rate = real'(count(COUNT_DELIVERED_PAIR, b * CLASSES + classes[b])) /
+          real'(line_slots(cycles));
+      $display("om_fan_in: flow %0d to %0d class %0d at %.4f of line rate", b * MOD_PORTS, b,
+               classes[b], rate);
+      if (rate < worst) begin
+        worst = rate;
+        worst_flow = b;
+      end
+    end
+    $display("RESULT om_fan_in flows=%0d min_rate=%.4f flow=%0d>%0d.%0d limit=0.99", flows, worst,
+             worst_flow * MOD_PORTS, worst_flow, classes[worst_flow]);
+    check(worst >= 0.99, $sformatf(
+          "the flow from port %0d to port %0d class %0d ran at %.4f of line rate",
+          worst_flow * MOD_PORTS,
+          worst_flow,
+          classes[worst_flow],
+          worst
+          ));
+    drain();
+  endtask
+
   task automatic test_iso(input string name);
     case (name)
       "pause_parked": test_pause_parked();
       "pause_in_turn": test_pause_in_turn();
+      "pause_spread": test_pause_spread();
       "hot_spot": test_hot_spot();
+      "om_fan_in": test_om_fan_in();
       "class0_free_queue": test_class0_free_queue();
       "multicast_rate": test_multicast_rate();
       default: check(0, {"unknown test ", name});
