@@ -43,3 +43,10 @@ export SKIP_CTS_REPAIR_TIMING = 1
 
 # hold repair aims past zero, because routing can take back some 20 ps
 export HOLD_SLACK_MARGIN ?= 20
+
+# Design repair aims a fifth inside the slew and load limits, because detailed
+# routing adds to the wire that global routing estimated. It runs once more
+# after timing repair, whose buffers it would otherwise never see.
+export SLEW_MARGIN ?= 20
+export CAP_MARGIN ?= 20
+export POST_GLOBAL_ROUTE_TCL = $(FLO_ROOT)/syn/repair_after_timing.tcl
