@@ -168,13 +168,25 @@ EQ_SOURCE = $(if $(filter synth,$(EQ_NETLIST)),$(PNR_NETLIST),$(PNR_DIR)/results
 EQ_THREADS ?= $(PNR_CORES)
 EQ_WALL ?= 1800
 
-.PHONY: equiv equiv-one equiv-all
-equiv: $(if $(PNR_TOP),equiv-one,equiv-all)
+# Units whose routed netlist gets no answer against the rtl in one job are
+# proved in two: the rtl against the synthesized netlist, guided by the stages
+# of its synthesis, then that netlist against the routed one, register by
+# register.
+EQ_STEP_UNITS ?= flo_im_disp flo_im_buf
+eq_target = $(if $(filter $(1),$(EQ_STEP_UNITS)),equiv-steps,equiv-one)
+
+.PHONY: equiv equiv-one equiv-all equiv-steps
+equiv: $(if $(PNR_TOP),$(call eq_target,$(PNR_TOP)),equiv-all)
+
+equiv-steps:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-one PNR_TOP=$(PNR_TOP) EQ_NETLIST=synth
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-layout PNR_TOP=$(PNR_TOP)
 
 equiv-all:
 	@mkdir -p $(BUILD)/eq; rm -f $(BUILD)/eq/summary.txt; status=0; \
 	for top in $(PNR_UNITS); do \
-	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) equiv-one PNR_TOP=$$top \
+	    target=$$(case " $(EQ_STEP_UNITS) " in *" $$top "*) echo equiv-steps;; *) echo equiv-one;; esac); \
+	    $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$target PNR_TOP=$$top \
 	        && echo "$$top: EQUIVALENT" >> $(BUILD)/eq/summary.txt \
 	        || { echo "$$top: FAIL" >> $(BUILD)/eq/summary.txt; status=1; }; \
 	done; \
@@ -189,14 +201,17 @@ equiv-one:
 	    || { tail -n 20 $(EQ_DIR)/ref.log; echo "eqcheck: reference failed"; exit 1; }
 	@cp $(EQ_SOURCE) $(EQ_DIR)/in/net.v
 	@cp -r $(dir $(PNR_NETLIST))stages $(EQ_DIR)/in/st
-	@{ echo "input_paths:"; \
+	@x_kinds=$$(grep -cE '^(x|undriven|full_case|parallel_case) ' $(EQ_DIR)/in/findings.txt); \
+	golden_x=$$(test "$$x_kinds" -gt 0 && echo dont_care || echo free); \
+	echo "eqcheck $(PNR_NAME): $$x_kinds findings of undefined values in the reference, golden_x $$golden_x"; \
+	{ echo "input_paths:"; \
 	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
 	   echo "verilog_design1_top: '$(PNR_TOP)'"; \
 	   echo "verilog_design2_top: '$(PNR_TOP)'"; \
 	   echo "liberty_files: [$(subst $(SPACE),$(COMMA) ,$(foreach lib,$(EQ_LIBS),'$(lib)'))]"; \
 	   echo "mode: replace"; \
-	   echo "golden_x: free"; \
+	   echo "golden_x: $$golden_x"; \
 	   echo "coarse_cells: true"; \
 	   echo "clock: ['clk']"; \
 	   echo "reset: {rst: 1}"; \
