@@ -17,7 +17,7 @@ export ADDITIONAL_LEFS = $(FLO_MACRO_LEFS)
 export ADDITIONAL_LIBS = $(FLO_MACRO_LIBS)
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
@@ -25,6 +25,15 @@ export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
+
+# The input buffer's RAMs bring all 523 pins out on M4 along one edge, and
+# with 2 um halos the channels between them ran out of tracks in global
+# routing. Its macros get the platform's 10 um halos and its cells more room.
+ifeq ($(FLO_TOP),flo_im_buf)
+export MACRO_PLACE_HALO = 10 10
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY = 0.50
+endif
 
 # clock pin in the middle of an edge
 export PRE_IO_PLACEMENT_TCL = $(FLO_ROOT)/syn/place_clock_pin.tcl
