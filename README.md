@@ -251,7 +251,10 @@ checker asserts.
 
 Layout with `make pnr`, one unit at a time at C(4,4,4) with two classes from
 `syn/config.mk` and `syn/flo.sdc`, at the WC and BC corners, and equivalence
-of the routed netlist with `make equiv`.
+of the routed netlist with `make equiv`. A layout passes when every net is
+routed, the router reports no DRC or antenna violation, no setup or hold
+slack is negative at either corner, and the final report counts no slew,
+load or fanout violation.
 
 The ports are timed against the virtual clock of `syn/flo.sdc` until the
 clock tree is built, and from then on against the clock's arrival at the
@@ -260,34 +263,45 @@ corner. Neighbouring units sit on the same balanced tree, so their flops see
 the clock as this unit's flops do. Timing repair, hold included, follows
 global routing.
 
-| Unit | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Result | Equivalence |
-|---|---|---|---|---|---|
-| flo_ingress | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | pass | proved |
-| flo_egress | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | pass | proved |
-| flo_om (before the exact drops and the repair of lost returns) | 684,791 | 374.6 / 700.9 | 29.2 / 13.0 | fails slew (19 nets) | not run |
-| flo_im_buf | | | | no result, global routing failed for congestion | not run |
-| flo_regs | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | pass | proved |
-| flo_credit (before the exact drops and the repair of lost returns) | 4,508 | 1,546.1 / 1,665.1 | 26.1 / 18.9 | pass | proved |
-| flo_fence (before the exact drops and the repair of lost returns) | 478 | 795.1 / 897.1 | 47.6 / 20.7 | pass | proved |
-| flo_stats | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | pass | proved |
-| flo_im_disp (before its last pipeline change) | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | pass | equal to its synthesized netlist, no answer against the RTL |
-| flo_cm | | | | not run | not run |
+Design repair aims a fifth inside the slew and load limits, and runs once
+more after the timing repair that follows global routing
+(`syn/repair_after_timing.tcl`). Without that second pass the buffers that
+timing repair inserts were never checked, and 19 of their nets broke the
+320 ps slew limit in the routed flo_om by up to 168 ps. In the flo_om run
+below the second pass found 3 slew violations after timing repair (39 with
+the margin) and mended them, and the worst slew after detailed routing was
+21.6 ps inside the limit.
 
-Every row above flo_im_disp was laid out with the current constraints, and
-each proof ran on that row's routed netlist against the RTL in one step
-(`make equiv PNR_TOP=unit`, at most 75 s and 1.3 GB). flo_om, flo_credit and
-flo_fence were laid out on their RTL before the exact drops of cells with bad
-control words and the repair of lost returns were merged, and have not been
-laid out since.
-Router DRC and antenna counts were 0 in every row that finished. Where the
-RTL of a unit changes after these runs, its row holds for the earlier RTL.
-flo_cm was not laid out again, because a layout over 3 GB takes the build
-machine alone, and the full-size simulations held it for most of the time.
+| Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Make target |
+|---|---|---|---|---|---|---|---|---|
+| flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
+| flo_im_buf | current | | | | | | not run | `make pnr equiv PNR_TOP=flo_im_buf` |
+| flo_im_disp | before its last pipeline change | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | 0 | not recorded | routed netlist equal to its synthesized netlist, no answer against the RTL | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
+| flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
+| flo_credit | current | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
+| flo_fence | before the exact drops and the repair of lost returns | 478 | 795.1 / 897.1 | 47.6 / 20.7 | 0 | 0 / 0 | proved on that RTL | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
+| flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-flo_om now meets hold at both corners, and fails the layout check on 19
-nets of buffers that repair inserted, whose slew after detailed routing is
-up to 488 ps against the 320 ps limit. A slew margin in repair ahead of
-routing is the likely cure and has not been tried.
+Antenna counts were 0 in every row. flo_cm, flo_om and flo_credit were laid
+out with the second design repair pass, and the other rows before it.
+flo_ingress, flo_egress, flo_stats, flo_regs and flo_fence were laid out with
+the current port timing, and flo_im_disp before it. Each "proved" is one
+equivalence job of the routed netlist against the RTL (at most 75 s and
+1.3 GB in the rows laid out before the second pass). The reference of
+flo_cm holds undefined values (reads past the end of arrays of other than
+2^n entries, which the design never issues), so its proof lets such a value
+of the RTL be any value, and the netlist agrees wherever the RTL's value is
+defined (`tools/README.rst`).
+
+flo_cm took 24 minutes on six threads, alone in the build machine's heavy
+queue, with at most 4.0 GB for the whole flow (the detailed router's own
+peak was 3,967 MB), and its proof 183 s and 3.6 GB on four threads. flo_om
+took 18 minutes and 3.6 GB at most, and its proof 67 s and 1.5 GB. The
+earlier flo_cm run that was killed for memory in detailed routing ran beside
+a full-size simulation.
 
 The clock trees of the units with many RAM macros reach their registers far
 later than the 180 ps of the SDC. Measured after the clock tree step of
@@ -308,12 +322,14 @@ fixed latency had left 12,214 after the tree and hold repair stopped at its
 cap of 28,320 buffers. One latency for both corners cannot serve, because the
 slow corner's tree is about 1.7 times the fast one's.
 
-flo_im_buf stopped in global routing with tracks short on about 200 edges,
-in its first run with timing repair after global routing, and was not run
-again for lack of a slot. The routed netlists of flo_im_disp
-and flo_im_buf of earlier runs were equal to their synthesized netlists,
-register by register (`make equiv-layout`), and had no answer against the
-RTL in one step.
+flo_im_buf stopped in global routing with tracks short on about 200 edges
+in its one run with timing repair after global routing. Its RAMs bring all
+523 pins out on M4 along one edge, so it now has 10 um halos round them, 35%
+utilization and a placement density of 0.50 (`syn/config.mk`), which have
+not been run. The routed netlists of flo_im_disp and flo_im_buf of earlier
+runs were equal to their synthesized netlists, register by register
+(`make equiv-layout`), and had no answer against the RTL in one job with the
+RTL's undefined values free.
 
 ## Known issues
 
@@ -332,9 +348,9 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
-| `flo_om` fails slew in layout and `flo_im_buf` has no layout on the current constraints | The hold failures of both (-379.4 and -161.5 ps at WC) came from timing the ports against a clock of 180 ps where the units' own trees reach their registers at 392 to 836 ps. With the ports on the unit's own tree, flo_om meets hold (29.2 / 13.0 ps) and setup, and fails the check on 19 nets whose slew after routing exceeds the 320 ps limit by up to 168 ps. flo_im_buf stopped in global routing for congestion in its one run with the new constraints. |
-| Layout not finished for `flo_cm` and the top level | flo_cm was killed for memory in detailed routing in its one run, and found no window since, because the full-size acceptance runs take most of the build machine's memory. The top level has not been placed. |
-| Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists are equal to their synthesized netlists. The RTL against them had no answer, with registers free in 1,800 s and with registers paired (flo_im_disp: two registers without a partner, flo_im_buf: 900 s). |
+| `flo_im_buf` has no layout on the current constraints | Global routing ran short of tracks on about 200 edges in its one run with the ports timed on its own tree. Wider halos round its RAMs, lower utilization and density are set and have not been run. |
+| The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
+| Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists of earlier runs are equal to their synthesized netlists. The RTL against them had no answer in one job, with the RTL's undefined values free (reads past the end of arrays of other than 2^n entries). `make equiv` now proves these units in two jobs, with such values as don't-care, which has not been run on a routed netlist of either. |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Two checkers are left out of the coverage build | Verilator cannot link the upward names of `flo_om_bank_inv` and `flo_im_drop_chk`, so `make coverage` builds without them (`FLO_COVERAGE_BUILD`). They are bound in every `make test` run in the simulator. Passing their signals through the bind, as the other checkers do, would bring them back. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
