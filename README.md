@@ -275,8 +275,8 @@ the margin) and mended them, and the worst slew after detailed routing was
 | Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|
 | flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
-| flo_im_buf | current | | | | | | not run | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | before its last pipeline change | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | 0 | not recorded | routed netlist equal to its synthesized netlist, no answer against the RTL | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_im_buf | current | 748,567 | 452.4 / 797.0 | 27.2 / 8.5 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
+| flo_im_disp | before its last pipeline change | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | 0 | not recorded | routed netlist equal to its synthesized netlist; the current RTL proved equal to its synthesized netlist, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
 | flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
@@ -285,16 +285,24 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
 | flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-Antenna counts were 0 in every row. flo_cm, flo_om and flo_credit were laid
-out with the second design repair pass, and the other rows before it.
+Antenna counts were 0 in every row. flo_im_buf, flo_cm, flo_om and
+flo_credit were laid out with the second design repair pass, and the other
+rows before it.
 flo_ingress, flo_egress, flo_stats, flo_regs and flo_fence were laid out with
 the current port timing, and flo_im_disp before it. Each "proved" is one
 equivalence job of the routed netlist against the RTL (at most 75 s and
-1.3 GB in the rows laid out before the second pass). The reference of
-flo_cm holds undefined values (reads past the end of arrays of other than
-2^n entries, which the design never issues), so its proof lets such a value
-of the RTL be any value, and the netlist agrees wherever the RTL's value is
-defined (`tools/README.rst`).
+1.3 GB in the rows laid out before the second pass). The references of
+flo_cm, flo_im_buf and flo_im_disp hold undefined values (reads past the end
+of arrays of other than 2^n entries, which the design never issues), so
+their proofs let such a value of the RTL be any value, and the netlist
+agrees wherever the RTL's value is defined (`tools/README.rst`).
+flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
+against the synthesized netlist, guided by the stages that synthesis writes,
+then the synthesized netlist against the routed one, register by register
+(`make equiv-layout`). The current flo_im_disp RTL against its synthesized
+netlist (`make equiv-one PNR_TOP=flo_im_disp EQ_NETLIST=synth`) took 155 s
+and 1.9 GB on two threads; its routed netlist is of the
+earlier RTL, and the dispatcher was not laid out again.
 
 flo_cm took 24 minutes on six threads, alone in the build machine's heavy
 queue, with at most 4.0 GB for the whole flow (the detailed router's own
@@ -322,14 +330,20 @@ fixed latency had left 12,214 after the tree and hold repair stopped at its
 cap of 28,320 buffers. One latency for both corners cannot serve, because the
 slow corner's tree is about 1.7 times the fast one's.
 
-flo_im_buf stopped in global routing with tracks short on about 200 edges
-in its one run with timing repair after global routing. Its RAMs bring all
-523 pins out on M4 along one edge, so it now has 10 um halos round them, 35%
-utilization and a placement density of 0.50 (`syn/config.mk`), which have
-not been run. The routed netlists of flo_im_disp and flo_im_buf of earlier
-runs were equal to their synthesized netlists, register by register
-(`make equiv-layout`), and had no answer against the RTL in one job with the
-RTL's undefined values free.
+flo_im_buf had stopped in global routing with tracks short on about 200
+edges, with 2 um halos round its 24 RAMs, 45% utilization and a placement
+density of 0.60. Each RAM brings all 523 pins out on M4 along one edge. With
+10 um halos, 35% utilization and a density of 0.50 (`syn/config.mk`) global
+routing ended 355 tracks over the adjusted capacity on 347 edges, all with
+free tracks, and the layout passed in 11 minutes, with 2.8 GB at most in
+detailed routing. The
+second design repair pass left 6 slew violations at the estimate of global
+routing, none after detailed routing, where the worst slew was 44.2 ps inside
+the limit. Its routed netlist is equal to its synthesized netlist register by
+register (10 s, 0.8 GB), and the synthesized netlist to the RTL (110 s,
+3.2 GB on four threads). The earlier routed netlists of flo_im_disp and
+flo_im_buf had no answer against the RTL in one job with the RTL's undefined
+values free.
 
 ## Known issues
 
@@ -348,9 +362,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
-| `flo_im_buf` has no layout on the current constraints | Global routing ran short of tracks on about 200 edges in its one run with the ports timed on its own tree. Wider halos round its RAMs, lower utilization and density are set and have not been run. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
-| Equivalence of the routed flo_im_disp and flo_im_buf with their RTL | Both routed netlists of earlier runs are equal to their synthesized netlists. The RTL against them had no answer in one job, with the RTL's undefined values free (reads past the end of arrays of other than 2^n entries). `make equiv` now proves these units in two jobs, with such values as don't-care, which has not been run on a routed netlist of either. |
+| The routed flo_im_disp is of its earlier RTL | Its routed netlist is equal to its synthesized netlist of that RTL. The current RTL is proved equal to its synthesized netlist, and has not been laid out. |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Two checkers are left out of the coverage build | Verilator cannot link the upward names of `flo_om_bank_inv` and `flo_im_drop_chk`, so `make coverage` builds without them (`FLO_COVERAGE_BUILD`). They are bound in every `make test` run in the simulator. Passing their signals through the bind, as the other checkers do, would bring them back. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
