@@ -17,6 +17,7 @@ module flo_im_cand #(
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
     input  wire [                                    CLASSES-1:0] mc_turn,
     input  wire [                            CENTERS*CENTERS-1:0] rank,
+    input  wire [                            CENTERS*MODULES-1:0] light,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
@@ -58,6 +59,7 @@ module flo_im_cand #(
       wire [SLICE*CENTERS-1:0] pin;
       wire [SLICE*CENTERS-1:0] cred1;
       wire [SLICE*CENTERS-1:0] cred2;
+      wire [SLICE*CENTERS-1:0] spread;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
@@ -77,6 +79,7 @@ module flo_im_cand #(
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
+            assign spread[e*CENTERS+j] = light[j*MODULES+e/MOD_PORTS];
           end
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
@@ -85,6 +88,7 @@ module flo_im_cand #(
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
+            assign spread[e*CENTERS+j] = 1'b1;
           end
         end
 
@@ -148,6 +152,7 @@ module flo_im_cand #(
       wire [CENTERS-1:0] free_cred2;
       wire [CENTERS-1:0] free_pin;
       wire [CENTERS-1:0] free_other;
+      wire [CENTERS-1:0] free_light;
       wire free_avoid = |(free_gnt & avoid);
 
       flo_rr_pick #(
@@ -164,11 +169,19 @@ module flo_im_cand #(
         assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
         assign free_pin[j]   = |(free_gnt & column(pin, j));
+        assign free_light[j] = |(free_gnt & column(spread, j));
       end
 
       // a queue released by the hold rule skips its old center module once
       assign free_other = free_req & ~free_pin;
-      wire [CENTERS-1:0] free_links = (free_avoid && |free_other) ? free_other : free_req;
+      wire [CENTERS-1:0] free_placed = (free_avoid && |free_other) ? free_other : free_req;
+
+      // Spread over the crosspoint banks of the destination's output module,
+      // but only while at least two links are left, because a free candidate
+      // held to one link loses more slots in the matching than the spread gains.
+      wire [CENTERS-1:0] free_spread = free_placed & free_light;
+      wire spread_choice = |(free_spread & (free_spread - 1'b1));
+      wire [CENTERS-1:0] free_links = spread_choice ? free_spread : free_placed;
 
       // least loaded link for the starvation bound, by the previous slot's order
       wire [CENTERS-1:0] by_rank = to_rank(free_links, rank);

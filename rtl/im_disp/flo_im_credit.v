@@ -2,7 +2,8 @@ module flo_im_credit #(
     parameter MOD_PORTS = 8,
     parameter CENTERS   = 8,
     parameter MODULES   = 8,
-    parameter CLASSES   = 4
+    parameter CLASSES   = 4,
+    parameter SPREAD    = 2
 ) (
     input  wire                                                         clk,
     input  wire                                                         rst,
@@ -16,12 +17,14 @@ module flo_im_credit #(
     input  wire [    CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] charge_class,
     input  wire [CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] charge_port,
     input  wire [                                  CENTERS*MODULES-1:0] charge_om,
+    input  wire [                                          CENTERS-1:0] enable,
     output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
     output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred2_mc,
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
+    output reg  [                                  CENTERS*MODULES-1:0] light_reg,
     output wire                                                         fatal
 );
 
@@ -33,6 +36,9 @@ module flo_im_credit #(
   localparam CLS_W = $clog2(CM_CLASS_SHARE + 2);
   localparam LOAD_W = 16;
   localparam TOTAL_W = $clog2(CENTERS * CM_CLASS_SHARE + 1);
+  localparam BANK_W = $clog2(BANK_LOCS + CM_POOL + 2);
+  localparam integer SPREAD_INT = SPREAD;
+  localparam [BANK_W:0] SPREAD_WIDE = SPREAD_INT[BANK_W:0];
   localparam integer USED_MAX_INT = CM_CLASS_SHARE + 1;
   localparam integer POOL_INT = CM_POOL;
   localparam integer SHARE_INT = CM_CLASS_SHARE;
@@ -50,6 +56,8 @@ module flo_im_credit #(
   genvar o;
   genvar l;
   genvar p;
+  genvar lv;
+  genvar n;
 
   always @(posedge clk) loc_cap <= (cm_loc_cap > SHARE) ? SHARE : cm_loc_cap;
 
@@ -68,6 +76,7 @@ module flo_im_credit #(
   wire [MODULES*BANK_LOCS-1:0] total_room1;
   wire [MODULES*BANK_LOCS-1:0] total_room2;
   wire [CENTERS-1:0] load_fault;
+  wire [CENTERS*MODULES*BANK_W-1:0] bank_count;
 
   generate
     for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
@@ -95,6 +104,7 @@ module flo_im_credit #(
         wire [BANK_LOCS-1:0] plus;
         wire [BANK_LOCS-1:0] minus;
         reg [POOL_W-1:0] pool_reg;
+        reg [BANK_W-1:0] bank_reg;
         reg [CLASSES*CLS_W-1:0] cls_reg;
         integer c;
 
@@ -158,6 +168,18 @@ module flo_im_credit #(
           end
         end
 
+        // cells of this input module in the crosspoint bank, a hint only
+        always @(posedge clk) begin
+          if (rst || resync[j]) begin
+            bank_reg <= {BANK_W{1'b0}};
+          end else if (charge_vld[j] && charge_om[ENTRY] && !ret_vld[ENTRY]) begin
+            bank_reg <= bank_reg + 1'b1;
+          end else if (ret_vld[ENTRY] && !(charge_vld[j] && charge_om[ENTRY]) && bank_reg != 0) begin
+            bank_reg <= bank_reg - 1'b1;
+          end
+        end
+        assign bank_count[ENTRY*BANK_W+:BANK_W] = bank_reg;
+
         // one charge and one return per crosspoint bank and cycle
         always @(posedge clk) begin
           if (rst || resync[j]) begin
@@ -190,6 +212,46 @@ module flo_im_credit #(
       assign cred1_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room1_mc;
       assign cred2_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room2_mc;
       assign load_zero[j] = load_reg == 0;
+    end
+  endgenerate
+
+  // crosspoint banks within SPREAD cells of the emptiest in service, per
+  // output module, the minimum by a tree of compares
+  localparam TREE_LEVELS = (CENTERS > 1) ? $clog2(CENTERS) : 1;
+  localparam TREE_LEAVES = 1 << TREE_LEVELS;
+  localparam COUNT_W = BANK_W + 1;
+
+  generate
+    for (o = 0; o < MODULES; o = o + 1) begin : g_light
+      for (lv = 0; lv <= TREE_LEVELS; lv = lv + 1) begin : g_tree
+        wire [(TREE_LEAVES>>lv)*COUNT_W-1:0] least;
+        for (n = 0; n < (TREE_LEAVES >> lv); n = n + 1) begin : g_node
+          if (lv == 0) begin : g_leaf
+            if (n < CENTERS) begin : g_cm
+              assign least[n*COUNT_W+:COUNT_W] = enable[n] ?
+                  {1'b0, bank_count[(n*MODULES+o)*BANK_W+:BANK_W]} : {COUNT_W{1'b1}};
+            end else begin : g_pad
+              assign least[n*COUNT_W+:COUNT_W] = {COUNT_W{1'b1}};
+            end
+          end else begin : g_min
+            wire [COUNT_W-1:0] left = g_tree[lv-1].least[(2*n)*COUNT_W+:COUNT_W];
+            wire [COUNT_W-1:0] right = g_tree[lv-1].least[(2*n+1)*COUNT_W+:COUNT_W];
+            assign least[n*COUNT_W+:COUNT_W] = (right < left) ? right : left;
+          end
+        end
+      end
+
+      wire [COUNT_W-1:0] bound = g_tree[TREE_LEVELS].least[0+:COUNT_W] + SPREAD_WIDE;
+      for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
+        always @(posedge clk) begin
+          if (rst) begin
+            light_reg[j*MODULES+o] <= 1'b0;
+          end else begin
+            light_reg[j*MODULES+o] <= enable[j]
+                && {1'b0, bank_count[(j*MODULES+o)*BANK_W+:BANK_W]} <= bound;
+          end
+        end
+      end
     end
   endgenerate
 

@@ -71,6 +71,7 @@ module flo_im_disp #(
   wire [CENTERS*CLASSES*MODULES-1:0] cred2_mc;
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
+  wire [CENTERS*MODULES-1:0] light;
   wire queue_fatal;
   wire credit_fatal;
 
@@ -133,12 +134,14 @@ module flo_im_disp #(
       .charge_class(charge_class),
       .charge_port (charge_port),
       .charge_om   (charge_om),
+      .enable      (cm_enable),
       .cred1_uc    (cred1_uc),
       .cred2_uc    (cred2_uc),
       .cred1_mc    (cred1_mc),
       .cred2_mc    (cred2_mc),
       .load        (load),
       .load_zero   (load_zero),
+      .light_reg   (light),
       .fatal       (credit_fatal)
   );
 
@@ -257,6 +260,7 @@ module flo_im_disp #(
           .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
           .mc_turn       (turn),
           .rank          (rank_reg),
+          .light         (light),
           .cred1_uc      (cred1_uc),
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
