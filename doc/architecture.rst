@@ -242,12 +242,12 @@ are broken by round-robin pointers that start apart in every allocator and
 every IM.
 
 A free unicast queue is offered only to the CMs whose crosspoint bank for its
-OM holds at most two cells of this IM more than the emptiest such bank of a CM
+OM holds at most four cells of this IM more than the emptiest such bank of a CM
 in service, as long as at least two of those CMs have credit for it, and to
 every CM with credit otherwise. The cells for one OM then spread over its
 CM-to-OM links. Without the rule, the CM outputs of ``uniform`` (load 0.95,
 m = n) had no cell for their OM in 6.7% of slots, where the load leaves 5%
-idle, and with it in 5.5%. The two-link condition is there because a free
+idle, and with it in 5.2%. The two-link condition is there because a free
 queue held to a single link costs the matching more slots than the spread
 gains. The counts per crosspoint bank are a placement hint only. They rise with
 every charge, fall with every return, and restart from 0 when their CM is

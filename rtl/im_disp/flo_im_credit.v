@@ -3,7 +3,7 @@ module flo_im_credit #(
     parameter CENTERS   = 8,
     parameter MODULES   = 8,
     parameter CLASSES   = 4,
-    parameter SPREAD    = 2
+    parameter SPREAD    = 4
 ) (
     input  wire                                                         clk,
     input  wire                                                         rst,

@@ -123,17 +123,17 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
-| pause isolation, C(4,4,4), 2 classes | 0.33% change | below 1% | `make test` (`pause_isolation.short`) |
+| pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 42.7% with three and a multicast location, 1.37% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.multicast`), listed below |
 | uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
-| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.991 to 0.995, and 0.980 at C(4,4,4) with two classes | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.lag0`, `uniform.c444`), listed below |
+| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.990 to 0.998 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
-| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.960, 0.958, 0.957, 0.958, 0.962 | 0.92 | `make test` (`unbalanced.*.c444`) |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.969, 0.970, 0.959, 0.967, 0.960 | 0.92 | `make test` (`unbalanced.*.c444`) |
 | unbalanced traffic, C(4,8,4), w = 1, 2,000 cycles | 0.981, slowest flow 0.972 | 0.92, flow 0.99 | `make test` (`unbalanced.w100.c484`), listed below |
-| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962, slowest flow at w = 1 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
+| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962, slowest flow at w = 1 0.959 (spread margin of two cells) | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
 | multicast of one port at line rate to every port, C(4,4,4) | 0.500 of line rate | 0.99 | `make test` (`multicast_rate`), listed below |
@@ -340,7 +340,6 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Two checkers are left out of the coverage build | Verilator cannot link the upward names of `flo_om_bank_inv` and `flo_im_drop_chk`, so `make coverage` builds without them (`FLO_COVERAGE_BUILD`). They are bound in every `make test` run in the simulator. Passing their signals through the bind, as the other checkers do, would bring them back. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Four formal jobs are bounded | The dispatcher credit and one-CM check runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16, because induction did not close. For the three stores, k-induction with a full shadow of every address (`make formal-induct`) was stopped undecided after 10 minutes, and the shadow invariants are checked only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
-| Uniform load 0.95 with two classes below 0.99 at C(4,4,4) | `uniform.c444` delivers 0.980 of a 0.95 load over 3,000 cycles, where it gave 0.984 before the dispatcher's spread rule. That rule lifted `uniform` from 0.983 to 0.995 and `uniform.lag0` from 0.981 to 0.991, which now pass. Before it, the slot monitor showed the IM links of `uniform` busy in 0.943 of their slots against the 0.95 offered, and the CM outputs without a cell for their OM in 6.7% of slots, where the load leaves 5% (5.5% with the rule). The rule places a free queue by this IM's cells in each crosspoint bank of its OM (design manual, Dispatch and ordering), and only while at least two CMs are within two cells of the emptiest. Held to one CM, it lowered `uniform.c222` to 0.950, and with the two-link condition it leaves m = 2 unchanged. Within four cells instead of two, held to one CM, it gave 0.998 in `uniform` and 0.989 in `uniform.c444` but 0.973 in `uniform.c222`. It does not help at w = 1 (slowest flow 0.959 in `unbalanced.w100.c444.long`) or after a fence at C(2,2,2), where one CM is left. The other matching rules tried, least choice first and a second free candidate per class, are given with their figures in `dv/tests/README.rst` (Slot causes). None kept `uniform.c222` at 0.99. |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 42.7% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
