@@ -439,6 +439,18 @@ now in the design or the reason for none, and the test or run that covers it.
      - ``fence`` unit test and the top-level lost-return tests (lane
        double errors, ``FENCE_REQ`` written 0 during the repair, a lost
        return on a draining CM), not yet in the suite
+   * - D3
+     - Seven class-2 unicast pairs of OM 1 are parked from IM 0 on CMs 0 to
+       6, and a multicast location to a group with a paused member is parked
+       on CM 7. A class-2 flow from IM 0 to the eighth port of OM 1 finds no
+       class share left in any CM and runs at about 11% of line rate.
+     - serious
+     - CM multicast locations draw on a pool part of their own per class,
+       beside one CM per location. Not built: a build of both lost
+       throughput at m = n (known issues of the README), so the shipped CM
+       bank keeps its 72 cells and the dispatcher pins queues.
+     - top-level test ``pause_parked.multicast`` at C(4,4,4) with three
+       pairs and the multicast location, listed as failing
    * - D4
      - A double error in control information read from the IM's own bank
        is fatal and needs a reset, against the rule that a double error
@@ -447,4 +459,17 @@ now in the design or the reason for none, and the test or run that covers it.
      - The IM leaves the link slot empty, marks the grant's log entry
        dropped, reverses its charges as for a drop notice, frees the cell
        and counts it once as a double error of its source port.
-     - a top-level test injecting that error, not yet in the suite
+     - top-level tests ``contain_im_bank`` and ``contain_im_bank.c222``
+   * - D5
+     - Spreading each matching pass over several cycles to meet the clock
+       lengthens the IM-CM-IM loop to about 32 cycles at m = 8 against 10
+       credits, and a single flow at imbalance 1 gets about 62% of line
+       rate.
+     - serious
+     - Each pass stays one chain of first-free picks in one cycle, with the
+       rest computed a stage ahead. The dispatcher meets the clock at
+       m = 8 only with ``cm_enable`` registered, and misses at m = 12 and 16
+       (known issues of the README). The added slot at m = 16, with the CM
+       class share and ``CM_LOC_CAP`` one cell larger, is not built.
+     - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
+       ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
