@@ -287,12 +287,12 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | current | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | before the exact drops and the repair of lost returns | 478 | 795.1 / 897.1 | 47.6 / 20.7 | 0 | 0 / 0 | proved on that RTL | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_fence | current | 814 | 716.2 / 857.8 | 46.5 / 19.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
 | flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
 | flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-Antenna counts were 0 in every row. flo_im_buf, flo_cm, flo_om and
-flo_credit were laid out with the second design repair pass, and the other
+Antenna counts were 0 in every row. flo_im_buf, flo_cm, flo_om, flo_credit
+and flo_fence were laid out with the second design repair pass, and the other
 rows before it.
 flo_ingress, flo_egress, flo_stats, flo_regs and flo_fence were laid out with
 the current port timing, and flo_im_disp before it. Each "proved" is one
