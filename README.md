@@ -282,7 +282,7 @@ the margin) and mended them, and the worst slew after detailed routing was
 |---|---|---|---|---|---|---|---|---|
 | flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | current | 748,567 | 452.4 / 797.0 | 27.2 / 8.5 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | before its last pipeline change | 117,467 | 358.5 / 748.5 | 58.3 / 11.1 | 0 | not recorded | routed netlist equal to its synthesized netlist; the current RTL proved equal to its synthesized netlist, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_im_disp | current | 137,845 | 295.5 / 818.0 | 46.7 / 19.8 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
 | flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
@@ -291,11 +291,10 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
 | flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-Antenna counts were 0 in every row. flo_im_buf, flo_cm, flo_om, flo_credit
-and flo_fence were laid out with the second design repair pass, and the other
-rows before it.
-flo_ingress, flo_egress, flo_stats, flo_regs and flo_fence were laid out with
-the current port timing, and flo_im_disp before it. Each "proved" is one
+Antenna counts were 0 in every row. flo_im_buf, flo_im_disp, flo_cm, flo_om,
+flo_credit and flo_fence were laid out with the second design repair pass, and
+the other rows before it.
+Every row was laid out with the current port timing. Each "proved" is one
 equivalence job of the routed netlist against the RTL (at most 75 s and
 1.3 GB in the rows laid out before the second pass). The references of
 flo_cm, flo_im_buf and flo_im_disp hold undefined values (reads past the end
@@ -305,10 +304,8 @@ agrees wherever the RTL's value is defined (`tools/README.rst`).
 flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
 against the synthesized netlist, guided by the stages that synthesis writes,
 then the synthesized netlist against the routed one, register by register
-(`make equiv-layout`). The current flo_im_disp RTL against its synthesized
-netlist (`make equiv-one PNR_TOP=flo_im_disp EQ_NETLIST=synth`) took 155 s
-and 1.9 GB on two threads; its routed netlist is of the
-earlier RTL, and the dispatcher was not laid out again.
+(`make equiv-layout`). The flo_im_disp layout took 7 minutes in the heavy
+queue, and its two proof jobs under 3 minutes together.
 
 flo_cm took 24 minutes on six threads, alone in the build machine's heavy
 queue, with at most 4.0 GB for the whole flow (the detailed router's own
@@ -368,7 +365,6 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
-| The routed flo_im_disp is of its earlier RTL | Its routed netlist is equal to its synthesized netlist of that RTL. The current RTL is proved equal to its synthesized netlist, and has not been laid out. |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
