@@ -450,6 +450,11 @@ D      read    Updates the pin table, the queue counts and the credit
                counters, and registers the grants.
 =====  ======  ================================================================
 
+The CM enables from the fence unit are registered at the dispatcher's input.
+Stage A and the spread flags of the credit block read that register, so a
+fence request reaches the candidates one cycle after the fence unit drops the
+enable.
+
 Stage A reads the tables before the grants of the matching in stage D are
 written, so that matching is the only one the correction must cover. A
 candidate that is the queue its bank was granted in stage D is kept only if
@@ -484,5 +489,5 @@ The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``
 ``make model``) with one IM of two banks, two CMs, one port and one class, and
 CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool
 shared between locations, the links and the hold rule, which was cut to keep
-the run under five minutes. It finds no error in 129,553 states, in 133 s on
-a shared eight-core machine.
+the run under five minutes. With the enables behind their input register it
+finds no error in 259,151 states, in 42 s.

@@ -337,7 +337,7 @@ the lane came from (CM to IM) or went to (OM to CM). It sets
 ``AUTO_FENCE`` set, hardware fences k under the rules above, and software
 otherwise writes 1 to ``FENCE_REQ[k]``.
 
-Once k has been draining for the guard interval (16 cycles) and reports its
+Once k has been draining for the guard interval (17 cycles) and reports its
 banks and its input and output links empty for 12 cycles in a row, every IM
 clears its counts and pins toward k. When every OM then reports its banks of
 k empty for 12 cycles, k's counts of those OM locations are cleared too. The
@@ -702,8 +702,10 @@ Fence handshake
 ``flo_fence`` drops ``cm_enable[j]`` to every dispatcher when center module j
 is requested. Each dispatcher reports ``cm_idle[j]`` as one signal: no grant
 to j anywhere in its pipeline and every credit count it keeps for j at zero.
-The fence unit waits 16 cycles after the request, longer than the drop takes
-to pass every dispatcher's grant stage and the report to come back, and then
+The dispatcher registers ``cm_enable`` at its input, so its candidate stage
+sees a drop one cycle after the fence unit drives it. The fence unit waits
+17 cycles after the request, longer than the drop takes through that
+register and every dispatcher's grant stage and the report to come back, and then
 declares j fenced when every dispatcher reports idle. A new request restarts
 the wait. Each center module reports its fatal errors to ``flo_fence`` as a
 pulse, together with the OM input links from it: a control error or a

@@ -198,7 +198,7 @@ module flo_slot_mon #(
           credit_a <= credit;
           held_a   <= held;
           pinned_a <= pinned;
-          enable_a <= cm_enable;
+          enable_a <= flo_top.g_im[b].u_im_disp.en_in_reg;
         end
         if (flo_top.g_im[b].u_im_disp.load_c) begin
           credit_c <= credit_a;

@@ -8,8 +8,8 @@
 -- them and, beside it, the correction for the matching in stage D, and keeps
 -- only the grants that the correction confirms. Stage C carries the second
 -- pass (empty with one class) and stage D writes the tables, so a grant is on
--- the outputs four cycles after stage A. Center module 1 can be fenced at any
--- cycle.
+-- the outputs four cycles after stage A. The enables pass an input register
+-- before stage A reads them. Center module 1 can be fenced at any cycle.
 --
 -- Left out: multicast, a second class and with it the second pass, the
 -- priority of pinned over free queues inside one bank, the credit pool shared
@@ -100,6 +100,7 @@ var
   sent: array[cm_t] of boolean;
   ret: array[cm_t] of array[0..RET_LAT-1] of ret_t;
   enable: link_vec_t;
+  en_in: link_vec_t;
   fenced: link_vec_t;
 
   -- pipeline registers
@@ -120,6 +121,7 @@ end;
 function cm_idle(j: cm_t): boolean;
 begin
   return !enable[j]
+    & !en_in[j]
     & !(sa.vld & sa.en[j])
     & !(sb.vld & sb.en[j])
     & !(sc.vld & sc.en[j])
@@ -144,7 +146,7 @@ begin
   s.vld := true;
   s.rot := rot;
   for j: cm_t do
-    s.en[j] := enable[j];
+    s.en[j] := en_in[j];
     s.cred2[j] := credit2(j);
   end;
 
@@ -165,10 +167,10 @@ begin
     end;
     if count[a] > 0 then
       if inflight[a] > 0 then
-        s.preq[a][pin[a]] := enable[pin[a]] & credit1(pin[a]);
+        s.preq[a][pin[a]] := en_in[pin[a]] & credit1(pin[a]);
       else
         for j: cm_t do
-          s.freq[a][j] := enable[j] & credit1(j);
+          s.freq[a][j] := en_in[j] & credit1(j);
         end;
       end;
     end;
@@ -449,7 +451,8 @@ begin
   end;
   used := used_next;
 
-  -- fence
+  -- fence, behind the input register
+  en_in := enable;
   for j: cm_t do
     if tog[j] then
       enable[j] := !enable[j];
@@ -509,6 +512,7 @@ begin
       ret[j][k].vld := false;
     end;
     enable[j] := true;
+    en_in[j] := false;
     fenced[j] := false;
   end;
   clear_stage_a(sa);

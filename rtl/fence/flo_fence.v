@@ -25,7 +25,7 @@ module flo_fence #(
   `include "flo_defs.vh"
 
   // cycles a disable needs to pass every dispatcher's grant stage
-  localparam GUARD = 16;
+  localparam GUARD = 17;
   localparam GUARD_W = $clog2(GUARD + 1);
 
   // cycles of empty banks and links before the counts are cleared, to cover

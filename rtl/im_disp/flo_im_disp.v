@@ -116,6 +116,14 @@ module flo_im_disp #(
       .fatal      (queue_fatal)
   );
 
+  // center module enables, registered to keep the fence unit's decode off the
+  // candidate stage and the spread flags, which the fence's guard covers
+  reg [CENTERS-1:0] en_in_reg;
+  always @(posedge clk) begin
+    if (rst) en_in_reg <= {CENTERS{1'b0}};
+    else en_in_reg <= cm_enable;
+  end
+
   flo_im_credit #(
       .MOD_PORTS(MOD_PORTS),
       .CENTERS  (CENTERS),
@@ -134,7 +142,7 @@ module flo_im_disp #(
       .charge_class(charge_class),
       .charge_port (charge_port),
       .charge_om   (charge_om),
-      .enable      (cm_enable),
+      .enable      (en_in_reg),
       .cred1_uc    (cred1_uc),
       .cred2_uc    (cred2_uc),
       .cred1_mc    (cred1_mc),
@@ -203,7 +211,7 @@ module flo_im_disp #(
         rot_reg   <= (rot_reg == ROT_LAST) ? {IN_W{1'b0}} : rot_reg + 1'b1;
         tie_reg   <= (tie_reg == TIE_LAST) ? {CM_W{1'b0}} : tie_reg + 1'b1;
         rank_reg  <= rank;
-        en_a_reg  <= cm_enable;
+        en_a_reg  <= en_in_reg;
       end
       if (load_b) en_b_reg <= en_a_reg;
       if (load_c) en_c_reg <= en_b_reg;
@@ -211,7 +219,7 @@ module flo_im_disp #(
   end
 
   // no grant to j can be in the pipeline once every stage saw it disabled
-  assign cm_idle = ~cm_enable & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
+  assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
@@ -250,7 +258,7 @@ module flo_im_disp #(
           .clk           (clk),
           .rst           (rst),
           .load          (load_a),
-          .cm_enable     (cm_enable),
+          .cm_enable     (en_in_reg),
           .q_nonempty    (q_nonempty[a*QUEUES+:QUEUES]),
           .q_two         (q_two[a*QUEUES+:QUEUES]),
           .q_free        (q_free[a*QUEUES+:QUEUES]),

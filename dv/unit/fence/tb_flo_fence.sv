@@ -12,7 +12,7 @@ module tb_flo_fence;
   parameter int MOD_PORTS = 8;
   parameter int CLASSES = 4;
 
-  localparam int GUARD = 16;
+  localparam int GUARD = 17;
   localparam int RANDOM_CYCLES = 20000;
 
   logic clk = 1'b0;

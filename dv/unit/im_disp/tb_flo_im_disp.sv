@@ -219,8 +219,8 @@ module tb_flo_im_disp;
         if (phase_read) fail("grant outside a write cycle");
         if (links_used[j]) fail($sformatf("second grant on link %0d", j));
         links_used[j] = 1'b1;
-        // stage a sampled the enables four cycles snapshot the grant
-        ago = enable_hist.size() - 4;
+        // the input register and stage a sampled the enables five cycles before the grant
+        ago = enable_hist.size() - 5;
         if (ago >= 0 && !enable_hist[ago][j]) fail($sformatf("grant to disabled CM %0d", j));
         if (fence_seen && j == fence_cm) fail("grant to a fenced CM");
         if (q >= QUEUES || im_queue[a][q].size() == 0) begin

@@ -137,7 +137,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2) and C(4,4,4) | | `make test` (`multicast*`) |
 | multicast of one port at line rate to every port, C(4,4,4) | 0.500 of line rate | 0.99 | `make test` (`multicast_rate`), listed below |
-| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.998 of offered delivered | 0.97 | `make test` (`fence`) |
+| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
 | fence at line rate, C(4,4,4) and C(2,2,2) | 0.739 (before the dispatcher's spread rule) and 0.498 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
@@ -154,7 +154,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | formal proofs at C(2,2,2), two classes (egress four) | 11 properties pass, 5 of them bounded at 10 to 16 cycles; egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, both by k-induction; 187 s with two jobs | | `make formal` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
+| dispatcher read-ahead pipeline as built, enables registered at its input | no error, 259,151 states, 42 s | | `make model` (`disp_pipeline.m`) |
 
 ### Synthesis
 
@@ -168,7 +168,9 @@ tables and the ECC statistics were restructured.
 |---|---|---|---|---|---|---|
 | flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
 | flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
-| flo_im_disp | -30 | 915,078 | 79,771 | 0 | 104,909 | `make synth` |
+| flo_im_disp | 48 | 994,799 | 80,108 | 0 | 112,916 | `make synth SYN_TOP=flo_im_disp`, before the spread rule |
+| flo_im_disp at m = 12 | -252 | 1,326,897 | 91,973 | 0 | 149,161 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12`, before the spread rule |
+| flo_im_disp at m = 16 | -921 | 1,639,918 | 102,060 | 0 | 182,977 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, before the spread rule |
 | flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
 | flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
 | flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
@@ -188,9 +190,11 @@ The models are written by OpenROAD's timer from each synthesized unit. The
 C(8,8,8) and C(4,4,4) tables below were measured with earlier models, built
 by a script of the team's own from the synthesis estimate, and have not been
 run with the new ones.
-At C(8,8,8) with four classes it misses the clock by 30 ps in flo_im_disp,
+At C(8,8,8) with four classes it missed the clock by 30 ps in flo_im_disp,
 on the path from the `cm_enable` input to a free-queue register of the
-candidate stage. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
+candidate stage. The dispatcher now registers `cm_enable` at its input, and
+alone it met the clock with the register before the spread rule (the unit
+table above). The two levels have not been run again since. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
 models were built on the same RTL and constraints before the dispatcher's
 last change and reused, because their sources did not change. The
 dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
@@ -330,7 +334,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. The fix (the urgent queue also asks for its other links in the free sub-pass) was built and unit-tested only on top of the location rule below, which was not merged, so the shipped dispatcher does not have it and no test covers the case. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. One port sending multicast at line rate reaches its members at 0.500 of line rate, and four ports of one input module together at 0.125 each (`multicast_rate`). Without pause, multicast held at this limit also slows a unicast flow of the same input in `pause_in_turn.multicast` and `pause_parked.multicast_only`, so the pause changes that flow by 9.4% and 1.37%. S10 is not tested. |
-| `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. Registering `cm_enable` as well moves the fence's hand-off by a cycle in the matching pipeline and its models, and was not done. Not synthesized at m = 16, where the match block alone misses by 847 ps, because two 16-step wavefronts do not fit one cycle. |
+| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it met the clock at m = 8 with 48 ps to spare (`make synth SYN_TOP=flo_im_disp`), where it had missed by 30 ps. That run and those at m = 12 and 16 were made on the dispatcher before the spread rule, whose flags are registered and read by the candidate stage, and the dispatcher has not been synthesized since. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | `flo_om` fails slew in layout and `flo_im_buf` has no layout on the current constraints | The hold failures of both (-379.4 and -161.5 ps at WC) came from timing the ports against a clock of 180 ps where the units' own trees reach their registers at 392 to 836 ps. With the ports on the unit's own tree, flo_om meets hold (29.2 / 13.0 ps) and setup, and fails the check on 19 nets whose slew after routing exceeds the 320 ps limit by up to 168 ps. flo_im_buf stopped in global routing for congestion in its one run with the new constraints. |
