@@ -197,8 +197,10 @@ now in the design or the reason for none, and the test or run that covers it.
        class 0 first.
      - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
        cell every two slots beside full class-3 load. It fails on the current
-       RTL (407 cycles, known issue), because the fix is not built. The
-       dispatcher unit test from the case is still to be written
+       RTL (407 cycles, known issue). A build of the fix passed it at 41
+       cycles but lowered ``uniform.c222`` from 0.991 to 0.976 of offered
+       (0.99 required), so it was taken back together with its dispatcher
+       unit test of the case
    * - S8
      - At default size, port 1 of IM 0 sends class 0 at line rate to port 8
        through CM 0, which keeps fewer than ten of its cells in flight there.

@@ -331,7 +331,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The proposed fix, offering corrected class-0 requests to the second pass first, is not built. |
+| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The fix, offering the kept class-0 requests to the second pass ahead of class 1, was built on the dispatcher with the spread rule. It brought `class0_free_queue` to 41 cycles and kept `uniform` (0.996), `uniform.lag0` (0.991), `uniform.c242`, `fence`, the latency, flow, hot-spot and unbalanced tests and the dispatcher unit tests passing, but lowered `uniform.c222` from 0.991 to 0.976 (0.99 required), as it had before the spread rule, which leaves m = 2 unchanged. A passing test would have failed, so the fix was taken back. |
 | An urgent free queue can be held off for as long as a class-0 flow takes its link | S8 of `doc/design_review.rst`. The fix (the urgent queue also asks for its other links in the free sub-pass) was built and unit-tested only on top of the location rule below, which was not merged, so the shipped dispatcher does not have it and no test covers the case. |
 | Multicast of one class in an IM is granted at most every other slot, and the correction's second rule does not state how an OM set matches | S9 and S10 of `doc/design_review.rst`. One port sending multicast at line rate reaches its members at 0.500 of line rate, and four ports of one input module together at 0.125 each (`multicast_rate`). Without pause, multicast held at this limit also slows a unicast flow of the same input in `pause_in_turn.multicast` and `pause_parked.multicast_only`, so the pause changes that flow by 9.4% and 1.37%. S10 is not tested. |
 | `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it met the clock at m = 8 with 48 ps to spare (`make synth SYN_TOP=flo_im_disp`), where it had missed by 30 ps. That run and those at m = 12 and 16 were made on the dispatcher before the spread rule, whose flags are registered and read by the candidate stage, and the dispatcher has not been synthesized since. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
