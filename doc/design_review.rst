@@ -197,8 +197,10 @@ now in the design or the reason for none, and the test or run that covers it.
        class 0 first.
      - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
        cell every two slots beside full class-3 load. It fails on the current
-       RTL (407 cycles, known issue), because the fix is not built. The
-       dispatcher unit test from the case is still to be written
+       RTL (407 cycles, known issue). A build of the fix passed it at 41
+       cycles but lowered ``uniform.c222`` from 0.991 to 0.976 of offered
+       (0.99 required), so it was taken back together with its dispatcher
+       unit test of the case
    * - S8
      - At default size, port 1 of IM 0 sends class 0 at line rate to port 8
        through CM 0, which keeps fewer than ten of its cells in flight there.
@@ -467,9 +469,9 @@ now in the design or the reason for none, and the test or run that covers it.
        rate.
      - serious
      - Each pass stays one chain of first-free picks in one cycle, with the
-       rest computed a stage ahead. The dispatcher meets the clock at
-       m = 8 only with ``cm_enable`` registered, and misses at m = 12 and 16
-       (known issues of the README). The added slot at m = 16, with the CM
+       rest computed a stage ahead. With ``cm_enable`` registered at its
+       input the dispatcher met the clock at m = 8, and it misses at m = 12
+       and 16 (known issues of the README). The added slot at m = 16, with the CM
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16

@@ -141,7 +141,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`) |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
-| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.998 of offered delivered | 0.97 | `make test` (`fence`) |
+| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
 | fence at line rate, C(4,4,4) and C(2,2,2) | 0.739 (before the dispatcher's spread rule) and 0.498 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
@@ -159,7 +159,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline as built | no error, 129,553 states, 133 s | | `make model` (`disp_pipeline.m`) |
+| dispatcher read-ahead pipeline as built, enables registered at its input | no error, 259,151 states, 42 s | | `make model` (`disp_pipeline.m`) |
 
 ### Synthesis
 
@@ -173,7 +173,9 @@ tables and the ECC statistics were restructured.
 |---|---|---|---|---|---|---|
 | flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
 | flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
-| flo_im_disp | -30 | 915,078 | 79,771 | 0 | 104,909 | `make synth` |
+| flo_im_disp | 48 | 994,799 | 80,108 | 0 | 112,916 | `make synth SYN_TOP=flo_im_disp`, before the spread rule |
+| flo_im_disp at m = 12 | -252 | 1,326,897 | 91,973 | 0 | 149,161 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12`, before the spread rule |
+| flo_im_disp at m = 16 | -921 | 1,639,918 | 102,060 | 0 | 182,977 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, before the spread rule |
 | flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
 | flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
 | flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
@@ -193,9 +195,11 @@ The models are written by OpenROAD's timer from each synthesized unit. The
 C(8,8,8) and C(4,4,4) tables below were measured with earlier models, built
 by a script of the team's own from the synthesis estimate, and have not been
 run with the new ones.
-At C(8,8,8) with four classes it misses the clock by 30 ps in flo_im_disp,
+At C(8,8,8) with four classes it missed the clock by 30 ps in flo_im_disp,
 on the path from the `cm_enable` input to a free-queue register of the
-candidate stage. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
+candidate stage. The dispatcher now registers `cm_enable` at its input, and
+alone it met the clock with the register before the spread rule (the unit
+table above). The two levels have not been run again since. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
 models were built on the same RTL and constraints before the dispatcher's
 last change and reused, because their sources did not change. The
 dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
@@ -359,9 +363,9 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. A build of the proposed fix, in which a bank whose class-0 grant was dropped offers the second pass its class-0 requests that the correction keeps, met `class0_free_queue` at 25 to 33 cycles and the review's case in a dispatcher unit test at 5 cycles, but lowered `uniform.c222` from 0.991 to 0.976 with the bank's bulk requests held back, and to 0.967 with them offered beside the class-0 requests, against 0.99. Offering every bank's kept class-0 requests first gave 0.976 as well. A passing test would have failed, so the fix was not merged. |
+| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The fix, offering the kept class-0 requests to the second pass ahead of class 1, was built on the dispatcher with the spread rule. It brought `class0_free_queue` to 41 cycles and kept `uniform` (0.996), `uniform.lag0` (0.991), `uniform.c242`, `fence`, the latency, flow, hot-spot and unbalanced tests and the dispatcher unit tests passing, but lowered `uniform.c222` from 0.991 to 0.976 (0.99 required), as it had before the spread rule, which leaves m = 2 unchanged. A passing test would have failed, so the fix was taken back. |
 | A multicast burst slows a unicast flow of the same input beside paused pairs | Without pause, the multicast burst of port 0 in `pause_in_turn.multicast` slows the flow of 0.5 from port 0 to 914 of 1,000 cells, so the pause changes it by 9.4%. The figure stayed the same when multicast of one port went from half to full line rate, and the cause is not yet found. |
-| `flo_im_disp` misses 384 MHz | -30 ps at m = 8 in `make synth` after a fourth attempt, which registers the effective CM caps inside the dispatcher (the caps had fanned out from the register unit to every credit compare, -195 ps with the port budgets before). The worst path now runs from the `cm_enable` input to a free-queue register of the candidate stage. A build that registers `cm_enable` at the dispatcher's input, with the fence's guard interval at 17 cycles and the models and documents moved with it, met the clock at m = 8 with 48 ps to spare, and missed by 252 ps at m = 12 and by 921 ps at m = 16 (`make synth SYN_TOP=flo_im_disp`, with `SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes, all three with the class-0 retry of the row above built in). At m = 12 and 16 the worst path runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers, and at m = 16 the `resync` input to the credit totals misses by 609 ps as well. With the retry built in, every fence, containment and repair test passed, but without it `fence` fell from 0.971 to 0.964 of offered (0.97 required), so the register was not merged. Choosing the granted queue for every level and link on its own and ORing the results gave -5,692 ps at m = 16, because synthesis kept the ORs as one chain. Each pass still chains two wavefronts of m steps in one cycle, and the pipeline with a slot more at m = 16 and one more cell in the CM class share and `CM_LOC_CAP` is not built. |
+| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it met the clock at m = 8 with 48 ps to spare (`make synth SYN_TOP=flo_im_disp`), where it had missed by 30 ps. That run and those at m = 12 and 16 were made on the dispatcher before the spread rule, whose flags are registered and read by the candidate stage, and the dispatcher has not been synthesized since. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
