@@ -286,12 +286,12 @@ the margin) and mended them, and the worst slew after detailed routing was
 |---|---|---|---|---|---|---|---|---|
 | flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | current | 748,567 | 452.4 / 797.0 | 27.2 / 8.5 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | current | 137,845 | 295.5 / 818.0 | 46.7 / 19.8 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_im_disp | current | 137,793 | 460.7 / 922.4 | 49.8 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
 | flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | current | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | current | 814 | 716.2 / 857.8 | 46.5 / 19.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_fence | current | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
 | flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
 | flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
