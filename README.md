@@ -173,7 +173,7 @@ tables and the ECC statistics were restructured.
 |---|---|---|---|---|---|---|
 | flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
 | flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
-| flo_im_disp | 48 | 994,799 | 80,108 | 0 | 112,916 | `make synth SYN_TOP=flo_im_disp`, before the spread rule |
+| flo_im_disp | 43 | 1,011,983 | 81,092 | 0 | 115,280 | `make synth SYN_TOP=flo_im_disp` |
 | flo_im_disp at m = 12 | -252 | 1,326,897 | 91,973 | 0 | 149,161 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12`, before the spread rule |
 | flo_im_disp at m = 16 | -921 | 1,639,918 | 102,060 | 0 | 182,977 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, before the spread rule |
 | flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
@@ -365,7 +365,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The fix, offering the kept class-0 requests to the second pass ahead of class 1, was built on the dispatcher with the spread rule. It brought `class0_free_queue` to 41 cycles and kept `uniform` (0.996), `uniform.lag0` (0.991), `uniform.c242`, `fence`, the latency, flow, hot-spot and unbalanced tests and the dispatcher unit tests passing, but lowered `uniform.c222` from 0.991 to 0.976 (0.99 required), as it had before the spread rule, which leaves m = 2 unchanged. A passing test would have failed, so the fix was taken back. |
 | A multicast burst slows a unicast flow of the same input beside paused pairs | Without pause, the multicast burst of port 0 in `pause_in_turn.multicast` slows the flow of 0.5 from port 0 to 914 of 1,000 cells, so the pause changes it by 9.4%. The figure stayed the same when multicast of one port went from half to full line rate, and the cause is not yet found. |
-| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it met the clock at m = 8 with 48 ps to spare (`make synth SYN_TOP=flo_im_disp`), where it had missed by 30 ps. That run and those at m = 12 and 16 were made on the dispatcher before the spread rule, whose flags are registered and read by the candidate stage, and the dispatcher has not been synthesized since. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
+| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it meets the clock at m = 8 with 43 ps to spare (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.1 GB), where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
