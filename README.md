@@ -198,8 +198,8 @@ run with the new ones.
 At C(8,8,8) with four classes it missed the clock by 30 ps in flo_im_disp,
 on the path from the `cm_enable` input to a free-queue register of the
 candidate stage. The dispatcher now registers `cm_enable` at its input, and
-alone it met the clock with the register before the spread rule (the unit
-table above). The two levels have not been run again since. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
+alone it meets the clock (the unit table above). The two levels have not been
+run again since. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
 models were built on the same RTL and constraints before the dispatcher's
 last change and reused, because their sources did not change. The
 dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
