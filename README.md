@@ -69,7 +69,7 @@ targets:
 | `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/README.rst`) |
 
-In the last fresh clone on eight cores, `.ci/run` passed lint, test (122 passed, with the listed known issues failing as listed) and elab in 32 minutes, and then stopped on the coverage build, which could not link two checkers. After the fix, `make coverage formal mutants JOBS=8` passed in a fresh clone in 8 minutes: 93.1% of lines, 94.2% of branches and 32 of 32 cover points, every formal job, and 36 of 36 mutant rows. The whole `.ci/run` has not been repeated since. Its targets took about an hour on two cores before the 36 containment, isolation and rate tests joined the `ci` list (`dv/tests/README.rst`, CI run time). Those 36 tests summed to 58 minutes of test time in this run (147 minutes for all tests), which adds an estimated 30 minutes on two cores, so an estimated 90 minutes in all, inside the two-hour limit but not timed.
+In the last fresh clone on eight cores, `.ci/run` passed in 44 minutes: lint, test (133 passed, with the eight listed known issues failing as listed), elab, coverage (94.7% of lines, 94.3% of branches, 32 of 32 cover points, 312 s), formal (13 jobs pass) and mutants (36 of 36 rows). It used 3.5 hours of CPU time and 12.7 GB at most, so on two cores it would take at least 104 minutes, inside the two-hour limit by a small margin. It has not been timed on two cores.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
@@ -134,7 +134,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.990 to 0.998 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.969, 0.970, 0.959, 0.967, 0.960 | 0.92 | `make test` (`unbalanced.*.c444`) |
-| unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.896 | 0.92 | `make test` (`unbalanced.w50.c444c2`), listed below |
+| unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.921, 0.896 before the spread rule | 0.92 | `make test` (`unbalanced.w50.c444c2`) |
 | unbalanced traffic, C(4,8,4), w = 1, 2,000 cycles | 0.981, slowest flow 0.972 | 0.92, flow 0.99 | `make test` (`unbalanced.w100.c484`), listed below |
 | unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962, slowest flow at w = 1 0.959 (spread margin of two cells) | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
@@ -154,7 +154,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 93.1% of lines (391 of 420), 94.2% of branches (669 of 710), 32 of 32 cover points, 278 s with eight jobs | 90% | `make coverage` in a fresh clone |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.3% of branches (709 of 752), 32 of 32 cover points, 312 s with eight jobs, every checker bound | 90% | `make coverage` in a fresh clone |
 | formal proofs at C(2,2,2), two classes (egress four) | 13 properties pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 189 s with two jobs | | `make formal` (`doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
