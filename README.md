@@ -370,6 +370,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
+| CI has not been timed on two cores | On eight cores `.ci/run` took 44 minutes and 3.5 hours of CPU time, so two cores need at least 104 minutes against the two-hour limit. No line has moved to `make test-long` for it yet. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
