@@ -105,6 +105,31 @@ module flo_im_disp_chk #(
     end
   end
 
+  // member-set fifo of each multicast queue, kept in flops beside the queue
+  // table, with the checks that its flo_fifo had
+  localparam int OMSET_DEPTH = IM_CLASS_SHARE + 1;
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_omset_bank
+    for (genvar p = 0; p < CLASSES; p++) begin : g_omset
+      wire push = flo_im_disp.u_queue.g_bank[a].g_omset[p].push;
+      wire pop = flo_im_disp.u_queue.g_bank[a].g_omset[p].pop;
+      int  count;
+
+      always @(posedge clk) begin
+        if (rst) count <= 0;
+        else count <= count + int'(push) - int'(pop);
+      end
+
+      a_omset_push :
+      assert property (@(posedge clk) disable iff (rst) push && count == OMSET_DEPTH |-> pop);
+
+      a_omset_pop :
+      assert property (@(posedge clk) disable iff (rst) !(pop && count == 0));
+
+      a_omset_count :
+      assert property (@(posedge clk) disable iff (rst) count >= 0 && count <= OMSET_DEPTH);
+    end
+  end
+
 endmodule
 
 bind flo_im_disp flo_im_disp_chk #(
