@@ -331,6 +331,16 @@ words read from its own bank leaves the link slot empty and marks the log
 entry, which is reversed at the same point. Credits therefore stay exact for
 every cell dropped for an error, and no fence or reset is needed.
 
+ECC reports are summed per (port, class) counter in a pipeline stage of
+their own. The reports raised on the path of IM b, by its drop log and by
+each CM's check of the control words arriving on the link from IM b, name a
+port of IM b. A counter therefore adds the bank report of its own port, the
+m drop and m control reports of its input module, and the reports that can
+name any port: CM reads and drops, OM link arrivals and OM port reads. That
+is 201 single and 201 double reports per counter at C(8,8,8). A report of
+the first kind that named a port of another module would not be counted, and
+the bound checker of ``flo_stats`` flags it.
+
 Returns and drop notices carry a SECDED code of their own on every lane. A
 lane with an uncorrectable error is lost, and the count it would have
 lowered is unknown. The loss puts its CM under repair. Once the CM has been

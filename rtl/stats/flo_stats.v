@@ -19,6 +19,10 @@ module flo_stats (
     ecc_double,
     ecc_port,
     ecc_class,
+    ecc_local_single,
+    ecc_local_double,
+    ecc_local_port,
+    ecc_local_class,
     hdr_err_vld,
     frame_err_vld,
     stats_rd_en,
@@ -31,8 +35,12 @@ module flo_stats (
   parameter CENTERS = 8;
   parameter MODULES = 8;
   parameter CLASSES = 4;
-  parameter ECC_DOUBLE_SOURCES = CENTERS * MODULES + MOD_PORTS * MODULES;
-  parameter ECC_SOURCES = ECC_DOUBLE_SOURCES + 2 * CENTERS * MODULES;
+  parameter ECC_DOUBLE_SOURCES = 2 * CENTERS * MODULES + MOD_PORTS * MODULES;
+  parameter ECC_SINGLE_FIRST = CENTERS * MODULES;
+  parameter ECC_SOURCES = ECC_DOUBLE_SOURCES + CENTERS * MODULES;
+  parameter ECC_LOCAL_SOURCES = 2 * CENTERS;
+  parameter ECC_LOCAL_DOUBLE_SOURCES = CENTERS;
+  parameter ECC_LOCAL_SINGLE_FIRST = CENTERS;
 
   `include "flo_defs.vh"
 
@@ -53,8 +61,10 @@ module flo_stats (
   localparam KIND_ECC_DOUBLE = 6;
   localparam KINDS = 7;
   localparam EVENT_KINDS = 5;
-  localparam SINGLE_W = $clog2(ECC_SOURCES + 2);
-  localparam DOUBLE_W = $clog2(ECC_DOUBLE_SOURCES + 2);
+  localparam ECC_SINGLE_SOURCES = ECC_SOURCES - ECC_SINGLE_FIRST;
+  localparam ECC_LOCAL_SINGLE_SOURCES = ECC_LOCAL_SOURCES - ECC_LOCAL_SINGLE_FIRST;
+  localparam SINGLE_W = $clog2(ECC_LOCAL_SINGLE_SOURCES + ECC_SINGLE_SOURCES + 2);
+  localparam DOUBLE_W = $clog2(ECC_LOCAL_DOUBLE_SOURCES + ECC_DOUBLE_SOURCES + 2);
 
   // counter windows as word addresses
   localparam [STATS_ADDR_W-1:0] CELL_BASE = 12'h400;
@@ -83,10 +93,14 @@ module flo_stats (
   input [PORTS-1:0] ecc_bank_single;
   input [PORTS-1:0] ecc_bank_double;
   input [PORTS*CLASS_W-1:0] ecc_bank_class;
-  input [ECC_SOURCES-1:0] ecc_single;
+  input [ECC_SINGLE_SOURCES-1:0] ecc_single;
   input [ECC_DOUBLE_SOURCES-1:0] ecc_double;
   input [ECC_SOURCES*PORT_W-1:0] ecc_port;
   input [ECC_SOURCES*CLASS_W-1:0] ecc_class;
+  input [MODULES*ECC_LOCAL_SINGLE_SOURCES-1:0] ecc_local_single;
+  input [MODULES*ECC_LOCAL_DOUBLE_SOURCES-1:0] ecc_local_double;
+  input [MODULES*ECC_LOCAL_SOURCES*PORT_W-1:0] ecc_local_port;
+  input [MODULES*ECC_LOCAL_SOURCES*CLASS_W-1:0] ecc_local_class;
   input [PORTS-1:0] hdr_err_vld;
   input [PORTS-1:0] frame_err_vld;
   input stats_rd_en;
@@ -165,24 +179,32 @@ module flo_stats (
 
   // ecc reports, summed a cycle later than the other events
   flo_stats_ecc #(
-      .MOD_PORTS     (MOD_PORTS),
-      .CENTERS       (CENTERS),
-      .MODULES       (MODULES),
-      .CLASSES       (CLASSES),
-      .SOURCES       (ECC_SOURCES),
-      .DOUBLE_SOURCES(ECC_DOUBLE_SOURCES)
+      .MOD_PORTS           (MOD_PORTS),
+      .CENTERS             (CENTERS),
+      .MODULES             (MODULES),
+      .CLASSES             (CLASSES),
+      .SOURCES             (ECC_SOURCES),
+      .DOUBLE_SOURCES      (ECC_DOUBLE_SOURCES),
+      .SINGLE_FIRST        (ECC_SINGLE_FIRST),
+      .LOCAL_SOURCES       (ECC_LOCAL_SOURCES),
+      .LOCAL_DOUBLE_SOURCES(ECC_LOCAL_DOUBLE_SOURCES),
+      .LOCAL_SINGLE_FIRST  (ECC_LOCAL_SINGLE_FIRST)
   ) ecc (
-      .clk        (clk),
-      .rst        (rst),
-      .bank_single(ecc_bank_single),
-      .bank_double(ecc_bank_double),
-      .bank_class (ecc_bank_class),
-      .src_single (ecc_single),
-      .src_double (ecc_double),
-      .src_port   (ecc_port),
-      .src_class  (ecc_class),
-      .single_inc (single_inc),
-      .double_inc (double_inc)
+      .clk         (clk),
+      .rst         (rst),
+      .bank_single (ecc_bank_single),
+      .bank_double (ecc_bank_double),
+      .bank_class  (ecc_bank_class),
+      .src_single  (ecc_single),
+      .src_double  (ecc_double),
+      .src_port    (ecc_port),
+      .src_class   (ecc_class),
+      .local_single(ecc_local_single),
+      .local_double(ecc_local_double),
+      .local_port  (ecc_local_port),
+      .local_class (ecc_local_class),
+      .single_inc  (single_inc),
+      .double_inc  (double_inc)
   );
 
   // address decode

@@ -8,50 +8,41 @@ module flo_stats_popcount (
   localparam COUNT_W = $clog2(WIDTH + 1);
   localparam LEVELS = $clog2(WIDTH);
   localparam LEAVES = 1 << LEVELS;
-  localparam TREE_W = level_offset(LEVELS + 1);
 
   input [WIDTH-1:0] bits;
   output [COUNT_W-1:0] count;
 
-  // level l holds LEAVES >> l sums of l + 1 bits each, packed one level after another
-  function integer level_offset;
-    input integer level;
-    integer below;
-    begin
-      level_offset = 0;
-      for (below = 0; below < level; below = below + 1) begin
-        level_offset = level_offset + (LEAVES >> below) * (below + 1);
-      end
-    end
-  endfunction
-
-  // the root is one bit wider than the count can reach
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TREE_W-1:0] tree;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  [LEAVES-1:0] padded;
+  reg [LEAVES-1:0] padded;
 
   always @* begin
     padded = {LEAVES{1'b0}};
     padded[WIDTH-1:0] = bits;
   end
 
-  assign tree[LEAVES-1:0] = padded;
-
+  // Level l holds LEAVES >> l sums of l + 1 bits each. Every level is a wire
+  // of its own, read by name from the next one, because one vector holding
+  // the whole tree is taken by lint for a combinational loop.
   genvar level;
   genvar node;
   generate
-    for (level = 1; level <= LEVELS; level = level + 1) begin : g_level
-      localparam BASE = level_offset(level);
-      localparam BELOW = level_offset(level - 1);
+    for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
+      wire [(LEAVES>>level)*(level+1)-1:0] sums;
 
-      for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
-        assign tree[BASE+node*(level+1)+:level+1] =
-            {1'b0, tree[BELOW+2*node*level+:level]} + {1'b0, tree[BELOW+(2*node+1)*level+:level]};
+      if (level == 0) begin : g_leaf
+        assign sums = padded;
+      end else begin : g_add
+        for (node = 0; node < (LEAVES >> level); node = node + 1) begin : g_node
+          assign sums[node*(level+1)+:level+1] =
+              {1'b0, g_level[level-1].sums[2*node*level+:level]} +
+              {1'b0, g_level[level-1].sums[(2*node+1)*level+:level]};
+        end
       end
     end
   endgenerate
 
-  assign count = tree[level_offset(LEVELS)+:COUNT_W];
+  // the root is one bit wider than the count can reach
+  assign count = g_level[LEVELS].sums[COUNT_W-1:0];
+
+  wire [LEVELS:0] unused_root = g_level[LEVELS].sums;
 
 endmodule

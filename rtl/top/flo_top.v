@@ -57,15 +57,24 @@ module flo_top #(
   localparam ERR_PORT_W = 6;
   localparam ERR_CLASS_W = 2;
 
-  // ecc reports of any source port, those that can carry a double error first
-  localparam ECC_CM_DATA = 0;
+  // ecc reports of any source port: double only, then both, then single only
+  localparam ECC_CM_DROP = 0;
+  localparam ECC_CM_DATA = ECC_CM_DROP + CENTERS * MODULES;
   localparam ECC_OM_PORT = ECC_CM_DATA + CENTERS * MODULES;
-  localparam ECC_IM_DROP = ECC_OM_PORT + PORTS;
-  localparam ECC_CM_DROP = ECC_IM_DROP + MODULES * CENTERS;
-  localparam ECC_DOUBLE_SOURCES = ECC_CM_DROP + CENTERS * MODULES;
-  localparam ECC_CM_CTL = ECC_DOUBLE_SOURCES;
-  localparam ECC_OM_LINK = ECC_CM_CTL + CENTERS * MODULES;
+  localparam ECC_DOUBLE_SOURCES = ECC_OM_PORT + PORTS;
+  localparam ECC_OM_LINK = ECC_DOUBLE_SOURCES;
   localparam ECC_SOURCES = ECC_OM_LINK + MODULES * CENTERS;
+  localparam ECC_SINGLE_FIRST = ECC_CM_DATA;
+  localparam ECC_SINGLE_SOURCES = ECC_SOURCES - ECC_SINGLE_FIRST;
+
+  // ecc reports that name only ports of one input module: its link drops,
+  // then the control errors found by each center module on its link
+  localparam ECC_LOCAL_IM_DROP = 0;
+  localparam ECC_LOCAL_CM_CTL = ECC_LOCAL_IM_DROP + CENTERS;
+  localparam ECC_LOCAL_SOURCES = ECC_LOCAL_CM_CTL + CENTERS;
+  localparam ECC_LOCAL_DOUBLE_SOURCES = ECC_LOCAL_CM_CTL;
+  localparam ECC_LOCAL_SINGLE_FIRST = ECC_LOCAL_CM_CTL;
+  localparam ECC_LOCAL_SINGLE_SOURCES = ECC_LOCAL_SOURCES - ECC_LOCAL_SINGLE_FIRST;
 
   // registers
   wire [                              CAP_W-1:0] im_loc_cap;
@@ -131,10 +140,14 @@ module flo_top #(
   wire [                              PORTS-1:0] bank_ecc_single;
   wire [                              PORTS-1:0] bank_ecc_double;
   wire [                      PORTS*CLASS_W-1:0] bank_ecc_class;
-  wire [                        ECC_SOURCES-1:0] report_single;
+  wire [                 ECC_SINGLE_SOURCES-1:0] report_single;
   wire [                 ECC_DOUBLE_SOURCES-1:0] report_double;
   wire [                 ECC_SOURCES*PORT_W-1:0] report_port;
   wire [                ECC_SOURCES*CLASS_W-1:0] report_class;
+  wire [   MODULES*ECC_LOCAL_SINGLE_SOURCES-1:0] local_single;
+  wire [   MODULES*ECC_LOCAL_DOUBLE_SOURCES-1:0] local_double;
+  wire [   MODULES*ECC_LOCAL_SOURCES*PORT_W-1:0] local_port;
+  wire [  MODULES*ECC_LOCAL_SOURCES*CLASS_W-1:0] local_class;
   wire [                                   31:0] stats_rd_data;
 
   // input side links, index b*CENTERS + j
@@ -386,7 +399,8 @@ module flo_top #(
       genvar drop_link;
       for (drop_link = 0; drop_link < CENTERS; drop_link = drop_link + 1) begin : g_drop_err
         localparam integer DROP_SOURCE = SRC_IM_DROP + im * CENTERS + drop_link;
-        localparam integer DROP_REPORT = ECC_IM_DROP + im * CENTERS + drop_link;
+        localparam integer DROP_REPORT = im * ECC_LOCAL_SOURCES + ECC_LOCAL_IM_DROP + drop_link;
+        localparam integer DROP_DOUBLE = im * ECC_LOCAL_DOUBLE_SOURCES + ECC_LOCAL_IM_DROP + drop_link;
 
         flo_err_record #(
             .PORT_W (PORT_W),
@@ -401,10 +415,9 @@ module flo_top #(
             .record_class(err_class[DROP_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
         );
 
-        assign report_single[DROP_REPORT] = 1'b0;
-        assign report_double[DROP_REPORT] = drop_vld[drop_link];
-        assign report_port[DROP_REPORT*PORT_W+:PORT_W] = drop_port[drop_link*PORT_W+:PORT_W];
-        assign report_class[DROP_REPORT*CLASS_W+:CLASS_W] = drop_class[drop_link*CLASS_W+:CLASS_W];
+        assign local_double[DROP_DOUBLE] = drop_vld[drop_link];
+        assign local_port[DROP_REPORT*PORT_W+:PORT_W] = drop_port[drop_link*PORT_W+:PORT_W];
+        assign local_class[DROP_REPORT*CLASS_W+:CLASS_W] = drop_class[drop_link*CLASS_W+:CLASS_W];
       end
 
       assign bank_ecc_single[im*MOD_PORTS+:MOD_PORTS] = ecc_sbe_vld;
@@ -560,7 +573,9 @@ module flo_top #(
         localparam integer DATA_SOURCE = SRC_CM_DATA + cm * MODULES + lane;
         localparam integer CTL_SOURCE = SRC_CM_CTL + cm * MODULES + lane;
         localparam integer DATA_REPORT = ECC_CM_DATA + cm * MODULES + lane;
-        localparam integer CTL_REPORT = ECC_CM_CTL + cm * MODULES + lane;
+        localparam integer CTL_REPORT = lane * ECC_LOCAL_SOURCES + ECC_LOCAL_CM_CTL + cm;
+        localparam integer CTL_SINGLE = lane * ECC_LOCAL_SINGLE_SOURCES + ECC_LOCAL_CM_CTL + cm -
+            ECC_LOCAL_SINGLE_FIRST;
 
         flo_err_record #(
             .PORT_W (PORT_W),
@@ -601,18 +616,19 @@ module flo_top #(
             .record_class(err_class[DROP_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
         );
 
-        assign report_single[DROP_REPORT] = 1'b0;
         assign report_double[DROP_REPORT] = drop_vld[lane];
         assign report_port[DROP_REPORT*PORT_W+:PORT_W] = drop_port[lane*PORT_W+:PORT_W];
         assign report_class[DROP_REPORT*CLASS_W+:CLASS_W] = drop_class[lane*CLASS_W+:CLASS_W];
 
-        assign report_single[DATA_REPORT] = ecc_sbe_vld[lane];
+        assign report_single[DATA_REPORT-ECC_SINGLE_FIRST] = ecc_sbe_vld[lane];
         assign report_double[DATA_REPORT] = ecc_dbe_vld[lane];
         assign report_port[DATA_REPORT*PORT_W+:PORT_W] = ecc_port[lane*PORT_W+:PORT_W];
         assign report_class[DATA_REPORT*CLASS_W+:CLASS_W] = ecc_class[lane*CLASS_W+:CLASS_W];
-        assign report_single[CTL_REPORT] = ctl_sbe_vld[lane];
-        assign report_port[CTL_REPORT*PORT_W+:PORT_W] = ctl_sbe_port[lane*PORT_W+:PORT_W];
-        assign report_class[CTL_REPORT*CLASS_W+:CLASS_W] = ctl_sbe_class[lane*CLASS_W+:CLASS_W];
+
+        // the control errors at input link b name ports of input module b
+        assign local_single[CTL_SINGLE] = ctl_sbe_vld[lane];
+        assign local_port[CTL_REPORT*PORT_W+:PORT_W] = ctl_sbe_port[lane*PORT_W+:PORT_W];
+        assign local_class[CTL_REPORT*CLASS_W+:CLASS_W] = ctl_sbe_class[lane*CLASS_W+:CLASS_W];
       end
     end
   endgenerate
@@ -750,7 +766,7 @@ module flo_top #(
             .record_class(err_class[LINK_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
         );
 
-        assign report_single[LINK_REPORT] = link_sbe_vld[lane];
+        assign report_single[LINK_REPORT-ECC_SINGLE_FIRST] = link_sbe_vld[lane];
         assign report_port[LINK_REPORT*PORT_W+:PORT_W] = link_sbe_src[lane*PORT_W+:PORT_W];
         assign report_class[LINK_REPORT*CLASS_W+:CLASS_W] = link_sbe_class[lane*CLASS_W+:CLASS_W];
       end
@@ -773,7 +789,7 @@ module flo_top #(
             .record_class(err_class[PORT_SOURCE*ERR_CLASS_W+:ERR_CLASS_W])
         );
 
-        assign report_single[PORT_REPORT] = ecc_sbe_vld[port];
+        assign report_single[PORT_REPORT-ECC_SINGLE_FIRST] = ecc_sbe_vld[port];
         assign report_double[PORT_REPORT] = ecc_dbe_vld[port];
         assign report_port[PORT_REPORT*PORT_W+:PORT_W] = rd_src[port*PORT_W+:PORT_W];
         assign report_class[PORT_REPORT*CLASS_W+:CLASS_W] = rd_class[port*CLASS_W+:CLASS_W];
@@ -1029,12 +1045,16 @@ module flo_top #(
 
   // statistics
   flo_stats #(
-      .MOD_PORTS         (MOD_PORTS),
-      .CENTERS           (CENTERS),
-      .MODULES           (MODULES),
-      .CLASSES           (CLASSES),
-      .ECC_DOUBLE_SOURCES(ECC_DOUBLE_SOURCES),
-      .ECC_SOURCES       (ECC_SOURCES)
+      .MOD_PORTS               (MOD_PORTS),
+      .CENTERS                 (CENTERS),
+      .MODULES                 (MODULES),
+      .CLASSES                 (CLASSES),
+      .ECC_DOUBLE_SOURCES      (ECC_DOUBLE_SOURCES),
+      .ECC_SINGLE_FIRST        (ECC_SINGLE_FIRST),
+      .ECC_SOURCES             (ECC_SOURCES),
+      .ECC_LOCAL_SOURCES       (ECC_LOCAL_SOURCES),
+      .ECC_LOCAL_DOUBLE_SOURCES(ECC_LOCAL_DOUBLE_SOURCES),
+      .ECC_LOCAL_SINGLE_FIRST  (ECC_LOCAL_SINGLE_FIRST)
   ) u_stats (
       .clk              (clk),
       .rst              (rst),
@@ -1056,6 +1076,10 @@ module flo_top #(
       .ecc_double       (report_double),
       .ecc_port         (report_port),
       .ecc_class        (report_class),
+      .ecc_local_single (local_single),
+      .ecc_local_double (local_double),
+      .ecc_local_port   (local_port),
+      .ecc_local_class  (local_class),
       .hdr_err_vld      (in_hdr_err),
       .frame_err_vld    (in_frm_err),
       .stats_rd_en      (stats_rd_en),

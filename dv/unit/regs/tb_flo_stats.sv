@@ -14,8 +14,15 @@ module tb_flo_stats #(
   localparam int KIND_CELLS_OUT = 1;
   localparam int KIND_ECC_SINGLE = 5;
   localparam int KIND_ECC_DOUBLE = 6;
-  localparam int DOUBLE_SOURCES = CENTERS * MODULES + PORTS;
-  localparam int SOURCES = DOUBLE_SOURCES + 2 * CENTERS * MODULES;
+  localparam int DOUBLE_SOURCES = 2 * CENTERS * MODULES + PORTS;
+  localparam int SINGLE_FIRST = CENTERS * MODULES;
+  localparam int SOURCES = DOUBLE_SOURCES + CENTERS * MODULES;
+  localparam int SINGLE_SOURCES = SOURCES - SINGLE_FIRST;
+  localparam int LOCAL_SOURCES = 2 * CENTERS;
+  localparam int LOCAL_DOUBLE_SOURCES = CENTERS;
+  localparam int LOCAL_SINGLE_FIRST = CENTERS;
+  localparam int LOCAL_SINGLE_SOURCES = LOCAL_SOURCES - LOCAL_SINGLE_FIRST;
+  localparam int ALL_LOCAL = MODULES * LOCAL_SOURCES;
   localparam logic [31:0] MAX = 32'hFFFFFFFF;
 
   logic clk = 1'b0;
@@ -26,10 +33,14 @@ module tb_flo_stats #(
   logic [PORTS*STAMP_W-1:0] cell_out_latency;
   logic [PORTS-1:0] hdr_err_vld;
   logic [PORTS-1:0] frame_err_vld;
-  logic [SOURCES-1:0] src_single;
+  logic [SINGLE_SOURCES-1:0] src_single;
   logic [DOUBLE_SOURCES-1:0] src_double;
   logic [SOURCES*PORT_W-1:0] src_port;
   logic [SOURCES*CLASS_W-1:0] src_class;
+  logic [MODULES*LOCAL_SINGLE_SOURCES-1:0] local_single;
+  logic [MODULES*LOCAL_DOUBLE_SOURCES-1:0] local_double;
+  logic [ALL_LOCAL*PORT_W-1:0] local_port;
+  logic [ALL_LOCAL*CLASS_W-1:0] local_class;
   logic stats_rd_en;
   logic stats_wr_en;
   logic [11:0] stats_addr;
@@ -61,6 +72,10 @@ module tb_flo_stats #(
       .ecc_double       (src_double),
       .ecc_port         (src_port),
       .ecc_class        (src_class),
+      .ecc_local_single (local_single),
+      .ecc_local_double (local_double),
+      .ecc_local_port   (local_port),
+      .ecc_local_class  (local_class),
       .hdr_err_vld      (hdr_err_vld),
       .frame_err_vld    (frame_err_vld),
       .stats_rd_en      (stats_rd_en),
@@ -122,9 +137,25 @@ module tb_flo_stats #(
     for (int source = 0; source < SOURCES; source++) begin
       automatic int g = src_port[source*PORT_W+:PORT_W];
       automatic int p = src_class[source*CLASS_W+:CLASS_W];
-      if (src_single[source]) pending_ecc[cell_word(g, p, KIND_ECC_SINGLE)] += 1;
+      if (source >= SINGLE_FIRST && src_single[source-SINGLE_FIRST]) begin
+        pending_ecc[cell_word(g, p, KIND_ECC_SINGLE)] += 1;
+      end
       if (source < DOUBLE_SOURCES && src_double[source]) begin
         pending_ecc[cell_word(g, p, KIND_ECC_DOUBLE)] += 1;
+      end
+    end
+    for (int b = 0; b < MODULES; b++) begin
+      for (int source = 0; source < LOCAL_SOURCES; source++) begin
+        automatic int index = b * LOCAL_SOURCES + source;
+        automatic int g = local_port[index*PORT_W+:PORT_W];
+        automatic int p = local_class[index*CLASS_W+:CLASS_W];
+        if (source >= LOCAL_SINGLE_FIRST &&
+            local_single[b*LOCAL_SINGLE_SOURCES+source-LOCAL_SINGLE_FIRST]) begin
+          pending_ecc[cell_word(g, p, KIND_ECC_SINGLE)] += 1;
+        end
+        if (source < LOCAL_DOUBLE_SOURCES && local_double[b*LOCAL_DOUBLE_SOURCES+source]) begin
+          pending_ecc[cell_word(g, p, KIND_ECC_DOUBLE)] += 1;
+        end
       end
     end
     for (int g = 0; g < PORTS; g++) begin
@@ -210,11 +241,30 @@ module tb_flo_stats #(
 
     // reports crowd onto a few ports, so that many meet on one counter
     for (int source = 0; source < SOURCES; source++) begin
-      src_single[source] = $urandom_range(0, 99) < percent / 3;
+      if (source >= SINGLE_FIRST) begin
+        src_single[source-SINGLE_FIRST] = $urandom_range(0, 99) < percent / 3;
+      end
       if (source < DOUBLE_SOURCES) src_double[source] = $urandom_range(0, 99) < percent / 3;
       src_port[source*PORT_W+:PORT_W] = PORT_W
           '(($urandom_range(0, 1) == 0) ? $urandom_range(0, 1) : $urandom_range(0, PORTS - 1));
       src_class[source*CLASS_W+:CLASS_W] = CLASS_W'($urandom_range(0, CLASSES - 1));
+    end
+
+    // a module's own reports name only its own ports
+    for (int b = 0; b < MODULES; b++) begin
+      for (int source = 0; source < LOCAL_SOURCES; source++) begin
+        automatic int index = b * LOCAL_SOURCES + source;
+        if (source >= LOCAL_SINGLE_FIRST) begin
+          local_single[b*LOCAL_SINGLE_SOURCES+source-LOCAL_SINGLE_FIRST] =
+              $urandom_range(0, 99) < percent / 3;
+        end
+        if (source < LOCAL_DOUBLE_SOURCES) begin
+          local_double[b*LOCAL_DOUBLE_SOURCES+source] = $urandom_range(0, 99) < percent / 3;
+        end
+        local_port[index*PORT_W+:PORT_W] = PORT_W'(b * MOD_PORTS + (($urandom_range(0, 1) == 0) ?
+            0 : $urandom_range(0, MOD_PORTS - 1)));
+        local_class[index*CLASS_W+:CLASS_W] = CLASS_W'($urandom_range(0, CLASSES - 1));
+      end
     end
     for (int g = 0; g < PORTS; g++) begin
       cell_out_latency[g*STAMP_W+:STAMP_W] = ($urandom_range(0, 9) == 0) ? STAMP_W'($urandom) :
@@ -233,6 +283,10 @@ module tb_flo_stats #(
     src_double = '0;
     src_port = '0;
     src_class = '0;
+    local_single = '0;
+    local_double = '0;
+    local_port = '0;
+    local_class = '0;
     cell_out_latency = '0;
     stats_rd_en = 0;
     stats_wr_en = 0;
@@ -364,6 +418,12 @@ module tb_flo_stats #(
         src_port[source*PORT_W+:PORT_W]    = PORT_W'(PORTS - 1);
         src_class[source*CLASS_W+:CLASS_W] = CLASS_W'(CLASSES - 1);
       end
+      local_single = '1;
+      local_double = '1;
+      for (int index = 0; index < ALL_LOCAL; index++) begin
+        local_port[index*PORT_W+:PORT_W] = PORT_W'((index / LOCAL_SOURCES + 1) * MOD_PORTS - 1);
+        local_class[index*CLASS_W+:CLASS_W] = CLASS_W'(CLASSES - 1);
+      end
       evt_vld[KIND_ECC_SINGLE][PORTS-1] = 1;
       evt_vld[KIND_ECC_DOUBLE][PORTS-1] = 1;
       evt_class[KIND_ECC_SINGLE][(PORTS-1)*CLASS_W+:CLASS_W] = CLASS_W'(CLASSES - 1);
@@ -371,8 +431,10 @@ module tb_flo_stats #(
     end
     quiet();
     repeat (3) step();
-    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_SINGLE), 3 * (SOURCES + 1));
-    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_DOUBLE), 3 * (DOUBLE_SOURCES + 1));
+    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_SINGLE),
+                3 * (SINGLE_SOURCES + LOCAL_SINGLE_SOURCES + 1));
+    expect_word(cell_word(PORTS - 1, CLASSES - 1, KIND_ECC_DOUBLE),
+                3 * (DOUBLE_SOURCES + LOCAL_DOUBLE_SOURCES + 1));
 
     // an ecc counter saturates under a many-report step
     $assertoff;
