@@ -1,6 +1,7 @@
 module flo_ingress (
     clk,
     rst,
+    module_id,
     s_axis_tvalid,
     s_axis_tready,
     s_axis_tdata,
@@ -28,7 +29,6 @@ module flo_ingress (
   parameter MODULES = 8;
   parameter CLASSES = 4;
   parameter GROUPS = 1024;
-  parameter MODULE_INDEX = 0;
 
   `include "flo_defs.vh"
 
@@ -36,6 +36,7 @@ module flo_ingress (
 
   input clk;
   input rst;
+  input [MOD_W-1:0] module_id;
   input [MOD_PORTS-1:0] s_axis_tvalid;
   output [MOD_PORTS-1:0] s_axis_tready;
   input [MOD_PORTS*BEAT_BITS-1:0] s_axis_tdata;
@@ -111,15 +112,15 @@ module flo_ingress (
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_port
       flo_ingress_port #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .MODULE_INDEX(MODULE_INDEX),
-          .PORT_INDEX  (a)
+          .MOD_PORTS (MOD_PORTS),
+          .CENTERS   (CENTERS),
+          .MODULES   (MODULES),
+          .CLASSES   (CLASSES),
+          .PORT_INDEX(a)
       ) port (
           .clk          (clk),
           .rst          (rst),
+          .module_id    (module_id),
           .phase        (phase_reg),
           .stamp        (stamp_reg),
           .ready        (ready),

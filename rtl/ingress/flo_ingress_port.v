@@ -1,6 +1,7 @@
 module flo_ingress_port (
     clk,
     rst,
+    module_id,
     phase,
     stamp,
     ready,
@@ -30,7 +31,6 @@ module flo_ingress_port (
   parameter CENTERS = 8;
   parameter MODULES = 8;
   parameter CLASSES = 4;
-  parameter MODULE_INDEX = 0;
   parameter PORT_INDEX = 0;
 
   `include "flo_defs.vh"
@@ -39,14 +39,11 @@ module flo_ingress_port (
   localparam [1:0] ST_SECOND = 2'd1;
   localparam [1:0] ST_DISCARD = 2'd2;
 
-  localparam integer SRC_INT = MODULE_INDEX * MOD_PORTS + PORT_INDEX;
   localparam integer PORTS_INT = PORTS;
   localparam integer CLASSES_INT = CLASSES;
   localparam integer UC_QUEUES_INT = UC_QUEUES;
   localparam integer MAX_PAYLOAD_INT = MAX_PAYLOAD;
-  localparam [HDR_SRC_W-1:0] SRC = SRC_INT[HDR_SRC_W-1:0];
   localparam [CTL_SRC_IN_W-1:0] SRC_IN = PORT_INDEX[CTL_SRC_IN_W-1:0];
-  localparam [CTL_SRC_IM_W-1:0] SRC_IM = MODULE_INDEX[CTL_SRC_IM_W-1:0];
   localparam [HDR_DEST_W:0] DEST_LIMIT = PORTS_INT[HDR_DEST_W:0];
   localparam [HDR_CLASS_W:0] CLASS_LIMIT = CLASSES_INT[HDR_CLASS_W:0];
   localparam [HDR_LEN_W-1:0] LEN_LIMIT = MAX_PAYLOAD_INT[HDR_LEN_W-1:0];
@@ -55,6 +52,7 @@ module flo_ingress_port (
 
   input clk;
   input rst;
+  input [MOD_W-1:0] module_id;
   input phase;
   input [STAMP_W-1:0] stamp;
   input ready;
@@ -132,6 +130,10 @@ module flo_ingress_port (
   wire [     LINK_BITS-1:0] beat1_code;
   wire [     CODE_BITS-1:0] ctl_code;
   wire [     CODE_BITS-1:0] map_now;
+  wire [              31:0] module_wide;
+  wire [              31:0] src_wide;
+  wire [     HDR_SRC_W-1:0] src;
+  wire [  CTL_SRC_IM_W-1:0] src_im;
 
   assign accept = s_axis_tvalid && ready;
   assign head = accept && (state_reg == ST_FIRST) && !s_axis_tlast;
@@ -158,8 +160,12 @@ module flo_ingress_port (
       + {{(QUEUE_W - CLASS_W) {1'b0}}, hdr_class[CLASS_W-1:0]};
 
   // source port into the header
+  assign module_wide = {{(32 - MOD_W) {1'b0}}, module_id};
+  assign src_wide = module_wide * MOD_PORTS + PORT_INDEX;
+  assign src = src_wide[HDR_SRC_W-1:0];
+  assign src_im = module_wide[CTL_SRC_IM_W-1:0];
   assign beat_src = {
-    s_axis_tdata[BEAT_BITS-1:HDR_SRC_LSB+HDR_SRC_W], SRC, s_axis_tdata[HDR_SRC_LSB-1:0]
+    s_axis_tdata[BEAT_BITS-1:HDR_SRC_LSB+HDR_SRC_W], src, s_axis_tdata[HDR_SRC_LSB-1:0]
   };
 
   always @* begin
@@ -168,7 +174,7 @@ module flo_ingress_port (
     ctl_word[CTL_MC_BIT] = mc;
     ctl_word[CTL_CLASS_LSB+:CTL_CLASS_W] = hdr_class;
     ctl_word[CTL_SRC_IN_LSB+:CTL_SRC_IN_W] = SRC_IN;
-    ctl_word[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = SRC_IM;
+    ctl_word[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = src_im;
     ctl_word[CTL_LEN_LSB+:CTL_LEN_W] = len;
     ctl_word[CTL_STAMP_LSB+:CTL_STAMP_W] = stamp;
   end
@@ -319,5 +325,7 @@ module flo_ingress_port (
   assign evt_room_drop = evt_room_drop_reg;
   assign evt_cell_in = evt_cell_in_reg;
   assign evt_class = evt_class_reg;
+
+  wire unused_src = &{1'b0, module_wide[31:CTL_SRC_IM_W], src_wide[31:HDR_SRC_W]};
 
 endmodule

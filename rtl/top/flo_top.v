@@ -258,15 +258,15 @@ module flo_top #(
       wire [       MOD_PORTS*CLASS_W-1:0] ecc_class;
 
       flo_ingress #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .GROUPS      (GROUPS),
-          .MODULE_INDEX(im)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES),
+          .GROUPS   (GROUPS)
       ) u_ingress (
           .clk              (clk),
           .rst              (rst),
+          .module_id        (IM_ID),
           .s_axis_tvalid    (s_axis_tvalid[im*MOD_PORTS+:MOD_PORTS]),
           .s_axis_tready    (s_axis_tready[im*MOD_PORTS+:MOD_PORTS]),
           .s_axis_tdata     (s_axis_tdata[im*MOD_PORTS*BEAT_BITS+:MOD_PORTS*BEAT_BITS]),

@@ -74,15 +74,15 @@ module tb_flo_ingress;
   logic [             MOD_PORTS*2-1:0] dec_ctl_double;
 
   flo_ingress #(
-      .MOD_PORTS   (MOD_PORTS),
-      .CENTERS     (CENTERS),
-      .MODULES     (MODULES),
-      .CLASSES     (CLASSES),
-      .GROUPS      (GROUPS),
-      .MODULE_INDEX(MODULE_INDEX)
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES),
+      .GROUPS   (GROUPS)
   ) dut (
       .clk              (clk),
       .rst              (rst),
+      .module_id        (MOD_W'(MODULE_INDEX)),
       .s_axis_tvalid    (s_axis_tvalid),
       .s_axis_tready    (s_axis_tready),
       .s_axis_tdata     (s_axis_tdata),
