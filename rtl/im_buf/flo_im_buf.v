@@ -1,6 +1,7 @@
 module flo_im_buf (
     clk,
     rst,
+    module_id,
     loc_cap,
     class_cap,
     adm_vld,
@@ -37,12 +38,12 @@ module flo_im_buf (
   parameter MODULES = 8;
   parameter CLASSES = 4;
   parameter UPSTREAM_LAG = 2;
-  parameter MODULE_INDEX = 0;
 
   `include "flo_defs.vh"
 
   input clk;
   input rst;
+  input [MOD_W-1:0] module_id;
   input [CAP_W-1:0] loc_cap;
   input [CLASSES*CAP_W-1:0] class_cap;
   input [MOD_PORTS-1:0] adm_vld;
@@ -113,6 +114,7 @@ module flo_im_buf (
 
   wire                                write_cycle;
   wire                                read_cycle;
+  wire [                        31:0] first_port;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -124,12 +126,13 @@ module flo_im_buf (
 
   assign write_cycle = phase_reg == PHASE_WRITE;
   assign read_cycle  = phase_reg == PHASE_READ;
+  assign first_port  = {{(32 - MOD_W) {1'b0}}, module_id} * MOD_PORTS;
 
   genvar a;
   genvar j;
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
-      localparam integer PORT_INT = MODULE_INDEX * MOD_PORTS + a;
+      wire [31:0] port_wide = first_port + a;
 
       flo_im_adm #(
           .MOD_PORTS   (MOD_PORTS),
@@ -185,13 +188,13 @@ module flo_im_buf (
       );
 
       flo_im_check #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .BANK        (a),
-          .MODULE_INDEX(MODULE_INDEX)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES),
+          .BANK     (a)
       ) check (
+          .module_id  (module_id),
           .in_queue   (out_queue[a*QUEUE_W+:QUEUE_W]),
           .in_cell    (raw_cell[a*CELL_CODE_BITS+:CELL_CODE_BITS]),
           .in_ctl     (raw_ctl[a*CTL_CODE_BITS+:CTL_CODE_BITS]),
@@ -203,7 +206,9 @@ module flo_im_buf (
           .ctl_double (read_ctl_double[a])
       );
 
-      assign ecc_port[a*PORT_W+:PORT_W] = PORT_INT[PORT_W-1:0];
+      assign ecc_port[a*PORT_W+:PORT_W] = port_wide[PORT_W-1:0];
+
+      wire unused_port = &{1'b0, port_wide[31:PORT_W]};
     end
   endgenerate
 

@@ -1,4 +1,5 @@
 module flo_im_check (
+    module_id,
     in_queue,
     in_cell,
     in_ctl,
@@ -15,17 +16,15 @@ module flo_im_check (
   parameter MODULES = 8;
   parameter CLASSES = 4;
   parameter BANK = 0;
-  parameter MODULE_INDEX = 0;
 
   `include "flo_defs.vh"
   `include "flo_queue_tables.vh"
 
   localparam CELL_WORDS = 2 * BEAT_WORDS;
   localparam integer BANK_INT = BANK;
-  localparam integer MODULE_INT = MODULE_INDEX;
   localparam [CTL_SRC_IN_W-1:0] SRC_IN = BANK_INT[CTL_SRC_IN_W-1:0];
-  localparam [CTL_SRC_IM_W-1:0] SRC_IM = MODULE_INT[CTL_SRC_IM_W-1:0];
 
+  input [MOD_W-1:0] module_id;
   input [QUEUE_W-1:0] in_queue;
   input [CELL_CODE_BITS-1:0] in_cell;
   input [CTL_CODE_BITS-1:0] in_ctl;
@@ -44,6 +43,7 @@ module flo_im_check (
   wire [  WORD_BITS-1:0] map_in;
   reg  [  WORD_BITS-1:0] fields_out;
   wire                   poison_in;
+  wire [           31:0] module_wide;
 
   wire [ CTL_DEST_W-1:0] queue_dest;
   wire [CTL_CLASS_W-1:0] queue_class;
@@ -90,6 +90,7 @@ module flo_im_check (
   );
 
   assign poison_in = fields_in[CTL_POISON_BIT];
+  assign module_wide = {{(32 - MOD_W) {1'b0}}, module_id};
 
   // routing fields come from the queue, never from the bank
   always @* begin
@@ -98,7 +99,7 @@ module flo_im_check (
     fields_out[CTL_MC_BIT] = queue_mc;
     fields_out[CTL_CLASS_LSB+:CTL_CLASS_W] = queue_class;
     fields_out[CTL_SRC_IN_LSB+:CTL_SRC_IN_W] = SRC_IN;
-    fields_out[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = SRC_IM;
+    fields_out[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = module_wide[CTL_SRC_IM_W-1:0];
     fields_out[CTL_POISON_BIT] = poison_in || (|word_double);
     fields_out[CTL_LEN_LSB+:CTL_LEN_W] = fields_in[CTL_LEN_LSB+:CTL_LEN_W];
     fields_out[CTL_STAMP_LSB+:CTL_STAMP_W] = fields_in[CTL_STAMP_LSB+:CTL_STAMP_W];
@@ -120,5 +121,7 @@ module flo_im_check (
   // a cell poisoned upstream is not counted again
   assign data_double = (|word_double) && !poison_in;
   assign ctl_double  = |ctl_double_word;
+
+  wire unused_module = &{1'b0, module_wide[31:CTL_SRC_IM_W]};
 
 endmodule

@@ -300,11 +300,11 @@ module flo_top #(
           .CENTERS     (CENTERS),
           .MODULES     (MODULES),
           .CLASSES     (CLASSES),
-          .UPSTREAM_LAG(UPSTREAM_LAG),
-          .MODULE_INDEX(im)
+          .UPSTREAM_LAG(UPSTREAM_LAG)
       ) u_im_buf (
           .clk        (clk),
           .rst        (rst),
+          .module_id  (IM_ID),
           .loc_cap    (im_loc_cap),
           .class_cap  (im_class_cap),
           .adm_vld    (adm_vld),

@@ -88,11 +88,11 @@ module tb_flo_im_buf;
       .CENTERS     (CENTERS),
       .MODULES     (MODULES),
       .CLASSES     (CLASSES),
-      .UPSTREAM_LAG(UPSTREAM_LAG),
-      .MODULE_INDEX(MODULE_INDEX)
+      .UPSTREAM_LAG(UPSTREAM_LAG)
   ) dut (
       .clk        (clk),
       .rst        (rst),
+      .module_id  (MOD_W'(MODULE_INDEX)),
       .loc_cap    (loc_cap),
       .class_cap  (class_cap),
       .adm_vld    (adm_vld),
