@@ -1,12 +1,12 @@
 module flo_im_drop #(
-    parameter MOD_PORTS    = 8,
-    parameter CENTERS      = 8,
-    parameter MODULES      = 8,
-    parameter CLASSES      = 4,
-    parameter MODULE_INDEX = 0
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
 ) (
     clk,
     rst,
+    module_id,
     gnt_vld,
     gnt_queue,
     gnt_link,
@@ -40,6 +40,7 @@ module flo_im_drop #(
 
   input wire clk;
   input wire rst;
+  input wire [MOD_W-1:0] module_id;
   input wire [MOD_PORTS-1:0] gnt_vld;
   input wire [MOD_PORTS*QUEUE_W-1:0] gnt_queue;
   input wire [MOD_PORTS*CM_W-1:0] gnt_link;
@@ -60,6 +61,7 @@ module flo_im_drop #(
   wire [LANES-1:0] net_lost;
   wire [CENTERS-1:0] notice;
   wire [CENTERS-1:0] notice_lost;
+  wire [31:0] first_port = {{(32 - MOD_W) {1'b0}}, module_id} * MOD_PORTS;
 
   genvar lane;
   generate
@@ -132,7 +134,7 @@ module flo_im_drop #(
       wire reverse = due_vld && (due[E_DROP] || notice[link]);
       wire [MODULES-1:0] busy = net_vld[link*MODULES+:MODULES];
       wire clash = |(busy & due[E_OMS+:MODULES]);
-      wire [31:0] due_port = MODULE_INDEX * MOD_PORTS + {{(32 - IN_W) {1'b0}}, due[E_SRC+:IN_W]};
+      wire [31:0] due_port = first_port + {{(32 - IN_W) {1'b0}}, due[E_SRC+:IN_W]};
 
       always @(posedge clk) begin
         if (rst) begin

@@ -372,14 +372,14 @@ module flo_top #(
       end
 
       flo_im_drop #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .MODULE_INDEX(im)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
       ) u_im_drop (
           .clk          (clk),
           .rst          (rst),
+          .module_id    (IM_ID),
           .gnt_vld      (gnt_vld),
           .gnt_queue    (gnt_queue),
           .gnt_link     (gnt_link),
