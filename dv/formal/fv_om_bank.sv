@@ -64,14 +64,14 @@ module fv_om_bank #(
   logic fatal_tag_overflow;
 
   flo_om #(
-      .MOD_PORTS   (MOD_PORTS),
-      .CENTERS     (CENTERS),
-      .MODULES     (MODULES),
-      .CLASSES     (CLASSES),
-      .MODULE_INDEX(0)
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
   ) u_om (
       .clk               (clk),
       .rst               (rst),
+      .module_id         ({MOD_W{1'b0}}),
       .s_link_vld        (s_link_vld),
       .s_link_sop        (s_link_sop),
       .s_link_data       ('0),

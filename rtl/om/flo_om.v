@@ -1,12 +1,12 @@
 module flo_om #(
-    parameter MOD_PORTS    = 8,
-    parameter CENTERS      = 8,
-    parameter MODULES      = 8,
-    parameter CLASSES      = 4,
-    parameter MODULE_INDEX = 0
+    parameter MOD_PORTS = 8,
+    parameter CENTERS   = 8,
+    parameter MODULES   = 8,
+    parameter CLASSES   = 4
 ) (
     clk,
     rst,
+    module_id,
     s_link_vld,
     s_link_sop,
     s_link_data,
@@ -55,13 +55,12 @@ module flo_om #(
   localparam SIDE_LSB = CELL_CODE_BITS;
   localparam BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam QUEUES_OUT = MOD_PORTS * CLASSES;
-  localparam integer FIRST_PORT_INT = MODULE_INDEX * MOD_PORTS;
-  localparam [CTL_DEST_W-1:0] FIRST_PORT = FIRST_PORT_INT[CTL_DEST_W-1:0];
   localparam integer MOD_PORTS_INT = MOD_PORTS;
   localparam [PORT_W-1:0] PORT_STRIDE = MOD_PORTS_INT[PORT_W-1:0];
 
   input wire clk;
   input wire rst;
+  input wire [MOD_W-1:0] module_id;
 
   input wire [CENTERS-1:0] s_link_vld;
   input wire [CENTERS-1:0] s_link_sop;
@@ -97,6 +96,9 @@ module flo_om #(
   output wire fatal_tag_overflow;
 
   reg                               phase_reg;
+
+  wire [                      31:0] first_port_wide;
+  wire [            CTL_DEST_W-1:0] first_port;
 
   wire [                 BANKS-1:0] bank_we;
   wire [                 BANKS-1:0] bank_re;
@@ -160,6 +162,9 @@ module flo_om #(
           {{(PORT_W - IN_W) {1'b0}}, input_index};
     end
   endfunction
+
+  assign first_port_wide = {{(32 - MOD_W) {1'b0}}, module_id} * MOD_PORTS;
+  assign first_port = first_port_wide[CTL_DEST_W-1:0];
 
   // slot phase
   always @(posedge clk) begin
@@ -234,7 +239,7 @@ module flo_om #(
           .code(side_code)
       );
 
-      assign local_dest = ctl_word[CTL_DEST_LSB+:CTL_DEST_W] - FIRST_PORT;
+      assign local_dest = ctl_word[CTL_DEST_LSB+:CTL_DEST_W] - first_port;
 
       for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_dest
         localparam integer PORT_INT = port;
@@ -645,5 +650,7 @@ module flo_om #(
   assign fatal_ctl_link     = fatal_link_reg;
   assign fatal_count_range  = fatal_range_reg;
   assign fatal_tag_overflow = fatal_tag_reg;
+
+  wire unused_first_port = &{1'b0, first_port_wide[31:CTL_DEST_W]};
 
 endmodule

@@ -637,6 +637,7 @@ module flo_top #(
   genvar om;
   generate
     for (om = 0; om < MODULES; om = om + 1) begin : g_om
+      localparam [MOD_W-1:0] OM_ID = om;
       wire [         OUT_QUEUES-1:0] head_vld;
       wire [   OUT_QUEUES*LEN_W-1:0] head_len;
       wire [          MOD_PORTS-1:0] deq_vld;
@@ -666,14 +667,14 @@ module flo_top #(
       wire [  MOD_PORTS*CLASS_W-1:0] flush_drop_class;
 
       flo_om #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .MODULE_INDEX(om)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
       ) u_om (
           .clk               (clk),
           .rst               (rst),
+          .module_id         (OM_ID),
           .s_link_vld        (om_in_vld[om*CENTERS+:CENTERS]),
           .s_link_sop        (om_in_sop[om*CENTERS+:CENTERS]),
           .s_link_data       (om_in_data[om*CENTERS*LINK_BITS+:CENTERS*LINK_BITS]),

@@ -75,14 +75,14 @@ module tb_om_egress #(
   flo_secded_matrix matrix (.rows(matrix_rows));
 
   flo_om #(
-      .MOD_PORTS   (MOD_PORTS),
-      .CENTERS     (CENTERS),
-      .MODULES     (MODULES),
-      .CLASSES     (CLASSES),
-      .MODULE_INDEX(MODULE_INDEX)
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
   ) om (
       .clk               (clk),
       .rst               (rst),
+      .module_id         (MOD_W'(MODULE_INDEX)),
       .s_link_vld        (s_link_vld),
       .s_link_sop        (s_link_sop),
       .s_link_data       (s_link_data),
