@@ -128,15 +128,17 @@ module flo_cm (
   genvar dst;
   generate
     for (src = 0; src < MODULES; src = src + 1) begin : g_in
+      localparam [MOD_W-1:0] SRC_ID = src;
+
       flo_cm_in #(
-          .MOD_PORTS   (MOD_PORTS),
-          .CENTERS     (CENTERS),
-          .MODULES     (MODULES),
-          .CLASSES     (CLASSES),
-          .MODULE_INDEX(src)
+          .MOD_PORTS(MOD_PORTS),
+          .CENTERS  (CENTERS),
+          .MODULES  (MODULES),
+          .CLASSES  (CLASSES)
       ) u_in (
           .clk        (clk),
           .rst        (rst),
+          .module_id  (SRC_ID),
           .s_link_vld (s_link_vld[src]),
           .s_link_sop (s_link_sop[src]),
           .s_link_data(s_link_data[src*LINK_BITS+:LINK_BITS]),

@@ -1,6 +1,7 @@
 module flo_cm_in (
     clk,
     rst,
+    module_id,
     s_link_vld,
     s_link_sop,
     s_link_data,
@@ -20,7 +21,6 @@ module flo_cm_in (
   parameter CENTERS = 8;
   parameter MODULES = 8;
   parameter CLASSES = 4;
-  parameter MODULE_INDEX = 0;
 
   `include "flo_defs.vh"
 
@@ -31,6 +31,7 @@ module flo_cm_in (
 
   input wire clk;
   input wire rst;
+  input wire [MOD_W-1:0] module_id;
   input wire s_link_vld;
   input wire s_link_sop;
   input wire [LINK_BITS-1:0] s_link_data;
@@ -143,7 +144,8 @@ module flo_cm_in (
     end
   end
 
-  wire [31:0] port_wide = MODULE_INDEX * MOD_PORTS + {{(32 - IN_W) {1'b0}}, src_in_reg};
+  wire [31:0] port_wide = {{(32 - MOD_W) {1'b0}}, module_id} * MOD_PORTS +
+      {{(32 - IN_W) {1'b0}}, src_in_reg};
 
   // The cell is written in the cycle of its second beat, straight from the
   // link, which is always a write cycle. Word 0 of the control fields is
