@@ -369,7 +369,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
-| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees), `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
+| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
 | CI has not been timed on two cores | On eight cores `.ci/run` took 44 minutes and 3.5 hours of CPU time, so two cores need at least 104 minutes against the two-hour limit. No line has moved to `make test-long` for it yet. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
