@@ -64,6 +64,16 @@ Shared blocks are the RAM wrappers (``flo_ram_sp``, ``flo_ram_1r1w``), the
 Hsiao SECDED encoder and decoder, a round-robin picker and a FIFO. Every RAM
 is one of the two wrappers, so a PDK macro can be mapped in one place.
 
+A unit placed once per module takes the module number on the input
+``module_id``, which ``flo_top`` ties to a constant, and not as a parameter.
+The ingress, the IM buffer, the IM drop log (``flo_im_drop``), the dispatcher
+and the OM are therefore one module each for the simulator, lint and
+synthesis, whatever r is, and so is the CM input stage (``flo_cm_in``), which
+takes the number of the IM at the far end of its link. Blocks repeated per
+port or per output inside a module, such as ``flo_ingress_port``,
+``flo_im_check`` and the CM output stage (``flo_cm_out``), still take that
+index as a parameter.
+
 Slot timing
 -----------
 
