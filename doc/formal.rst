@@ -98,6 +98,25 @@ positive deficit is dequeued before more than ``CLASSES - 2`` cells of other
 classes (two at four classes), whatever the quanta, lengths and ``tready``.
 A bound of one fails from reset within six cycles, so two is exact.
 
+A bulk class that waits (queued, not paused and not dequeued) takes part in
+at most ``1 + floor((MAX_PAYLOAD - 1) / Q)`` refill rounds before it is
+dequeued, where Q is its quantum, because its deficit starts above
+``-MAX_PAYLOAD`` and a round in which it ends with a positive deficit is its
+last. The proof states this as a sum: the quantum added to the class while it
+waits never exceeds ``Q + MAX_PAYLOAD - 1``. Between two refills every bulk
+class d is dequeued at most ``Q(d)`` times, since each of its cells costs at
+least one byte of a deficit that a refill raises to at most ``Q(d)``. Both
+hold with class-0 traffic and any pause of the other classes, because a
+refill needs class 0 to be idle. They count rounds and cells, not cycles. A
+round in which the waiting class is held by its own pending limit, with
+cells already dequeued and not yet begun on the output, is not counted. The
+hold ends when ``tready`` takes the first beat of the oldest of those cells.
+Over R rounds at most ``(R + 1) * Q(d)`` cells of every other bulk class d
+therefore go first. A class whose quantum is at least ``MAX_PAYLOAD`` takes
+part in one round, so at most ``2 * Q(d)`` cells of each other bulk class
+precede it. A quantum of zero never raises the deficit, and its class is
+never served, so the quantum register of a class in use must not be zero.
+
 Results
 -------
 
@@ -116,6 +135,7 @@ CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induct
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    4 s     120 s
 class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    11 s    300 s
 bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    17 s    300 s
+DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    40 s    300 s
 return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    2 s     120 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    5 s     120 s
 credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    65 s    300 s
@@ -246,6 +266,9 @@ Abstractions
     from the unit's member FIFO (``mc_omset``). At a resynchronization of j,
     no copy of the input module is in j, and j gets no charge or grant and
     sends no return in that cycle.
+13. For the DWRR rounds and shares the watched bulk class is chosen as in 11,
+    and class-0 cells are free. The quanta are free and held after reset,
+    zero included.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -269,7 +292,8 @@ counts, the per-CM load and the output modules of a grant in its last stage
 against the shadow. The egress room and per-class pending counts are tied to
 the cells in the output module, the two-cell buffer and the output register,
 and every DWRR deficit lies above ``-MAX_PAYLOAD`` and at most the class's
-quantum.
+quantum. For the DWRR rounds, the quantum added to the waiting class is at
+most its deficit plus ``MAX_PAYLOAD - 1`` (``h_credited``).
 
 For the three cell stores the induction harnesses keep a shadow of every
 address: whether it holds a cell, its queue or location, and its place in
@@ -327,7 +351,10 @@ proof assumes.
 The class-0 bound of the egress has its twin in
 ``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
 in place of ``READY_GAP``, and the bulk-class bound has its twin there too,
-counted only while no class-0 cell is queued.
+counted only while no class-0 cell is queued. ``a_bulk_rounds`` and
+``a_bulk_share`` of ``flo_egress_inv`` check the DWRR rounds and shares
+against the largest quantum seen since reset, because the quanta can be
+written at run time.
 
 End-to-end order
 ----------------
@@ -380,11 +407,10 @@ property. The IM bank's admission (``flo_im_adm``) and checks
 path are in no proof. End-to-end order and exactly-once delivery are checked
 in simulation against the reference model.
 
-How long a bulk class waits for a positive deficit is not proved. A harness
-that counted the DWRR refills while a bulk class waited held from reset for
-18 cycles, but failed induction because no invariant tied the count to the
-deficits. Class 0 can hold the bulk classes back without limit by design, so
-a bound in cycles for them also needs a limit on class-0 traffic.
+The wait of a bulk class is bounded in refill rounds and cells, not in
+cycles. Class 0 can hold the bulk classes back without limit by design, so a
+bound in cycles for them also needs a limit on class-0 traffic, and with
+free quanta of up to 4,095 bytes it would run to thousands of cycles.
 
 The dispatcher's credit and one-CM invariants stay bounded at 10 cycles as a
 whole. Its two count units are proved unbounded alone (``fv_im_credit`` and

@@ -55,6 +55,40 @@ module flo_egress_inv #(
 
       a_bulk_turn :
       assert property (@(posedge clk) disable iff (rst) passed <= CLASSES - 2);
+
+      // Quanta can be written at run time, so both DWRR bounds below take the
+      // largest quantum seen since reset.
+      int quantum_max;
+      int credited;
+      int served;
+      wire [QUANTUM_W-1:0] quantum_c = flo_egress.quantum[c*QUANTUM_W+:QUANTUM_W];
+      wire refill = flo_egress.g_port[p].refill;
+      wire serve_c = flo_egress.g_port[p].serve && flo_egress.g_port[p].serve_bulk
+          && (flo_egress.g_port[p].serve_class == c);
+      wire round_wait = flo_egress.head_vld[p*CLASSES+c] && !flo_egress.g_port[p].pause_reg[c]
+          && !flo_egress.flush[p] && !own;
+      wire [DEFICIT_W-1:0] left = (deficit > 0) ? deficit : '0;
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          quantum_max <= 0;
+          credited <= 0;
+          served <= 0;
+        end else begin
+          if (int'(quantum_c) > quantum_max) quantum_max <= int'(quantum_c);
+          if (!round_wait) credited <= 0;
+          else if (refill && flo_egress.g_port[p].eligible[c]) credited <= credited + int'(quantum_c);
+          served <= refill ? int'(serve_c) : served + int'(serve_c);
+        end
+      end
+
+      // the quantum credited to a waiting class covers at most one round past
+      // a full-length deficit, and no class is served past its quantum in a
+      // round
+      a_bulk_rounds :
+      assert property (@(posedge clk) disable iff (rst) credited <= quantum_max + MAX_PAYLOAD - 1);
+      a_bulk_share :
+      assert property (@(posedge clk) disable iff (rst) served + int'(left) <= quantum_max);
     end
   end
 

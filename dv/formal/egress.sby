@@ -7,7 +7,7 @@ timeout 300
 smtbmc yices
 
 [script]
-read_slang -I. --top fv_egress fv_egress.sv flo_egress.v flo_rr_pick.v
+read_slang -I. -DCLASS0_WAIT --top fv_egress fv_egress.sv flo_egress.v flo_rr_pick.v
 prep -top fv_egress
 setundef -anyseq
 

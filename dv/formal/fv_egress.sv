@@ -117,6 +117,8 @@ module fv_egress #(
       assume (m_axis_tready[p] || low_run[p] < READY_GAP);
 `ifdef BULK_TURN
       assume (head_vld[p*CLASSES] == 1'b0);
+`endif
+`ifndef CLASS0_WAIT
       if (!rst) assume (watch[p] != 0);
 `endif
       for (int c = 0; c < CLASSES; c++) begin
@@ -126,7 +128,7 @@ module fv_egress #(
     end
   end
 
-`ifndef BULK_TURN
+`ifdef CLASS0_WAIT
   // cycles a class-0 cell has waited unpaused at each port
   logic [MOD_PORTS-1:0][WAIT_W-1:0] wait0;
 
@@ -140,7 +142,7 @@ module fv_egress #(
       if (!rst) a_class0_wait : assert (wait0[p] <= 2 * READY_GAP + OM_LAT + 4);
     end
   end
-`else
+`elsif BULK_TURN
   // cells of other classes dequeued while the watched bulk class waits
   // unpaused with a positive deficit
   logic [MOD_PORTS-1:0][WAIT_W-1:0] passed;
@@ -157,6 +159,49 @@ module fv_egress #(
     end
     always_comb begin
       if (!rst) a_bulk_turn : assert (passed[p] <= CLASSES - 2);
+    end
+  end
+`else
+  // quantum credited to the watched bulk class in the refill rounds it takes
+  // part in while it waits, and cells of each bulk class since the last refill
+  localparam int CREDIT_W = QUANTUM_W + 2;
+  localparam int SERVED_W = QUANTUM_W + 1;
+  logic [MOD_PORTS-1:0][CREDIT_W-1:0] credited;
+  logic [MOD_PORTS-1:0][CLASSES-1:0][SERVED_W-1:0] served;
+
+  for (genvar p = 0; p < MOD_PORTS; p++) begin : g_round
+    wire [CLASS_W-1:0] w = watch[p];
+    wire [QUANTUM_W-1:0] quantum_w = quantum[w*QUANTUM_W+:QUANTUM_W];
+    wire signed [DEFICIT_W-1:0] deficit_w =
+        u_egress.g_port[p].deficit_reg[(w-1)*DEFICIT_W+:DEFICIT_W];
+    wire refill = u_egress.g_port[p].refill;
+    wire waiting = head_vld[p*CLASSES+w] && !u_egress.g_port[p].pause_reg[w] && !taken[p][w];
+    wire joined = refill && u_egress.g_port[p].eligible[w];
+
+    always_ff @(posedge clk) begin
+      if (rst || !waiting) credited[p] <= '0;
+      else if (joined) credited[p] <= credited[p] + quantum_w;
+    end
+
+    always_comb begin
+      if (!rst) begin
+        a_bulk_rounds : assert (credited[p] <= quantum_w + MAX_PAYLOAD - 1);
+        h_credited : assert ($signed({1'b0, credited[p]}) <= deficit_w + MAX_PAYLOAD - 1);
+      end
+    end
+
+    for (genvar c = 1; c < CLASSES; c++) begin : g_served
+      wire [QUANTUM_W-1:0] quantum_c = quantum[c*QUANTUM_W+:QUANTUM_W];
+      wire signed [DEFICIT_W-1:0] deficit_c =
+          u_egress.g_port[p].deficit_reg[(c-1)*DEFICIT_W+:DEFICIT_W];
+      wire [DEFICIT_W-1:0] left = deficit_c > 0 ? deficit_c : '0;
+      always_ff @(posedge clk) begin
+        if (rst || refill) served[p][c] <= SERVED_W'(taken[p][c]);
+        else served[p][c] <= served[p][c] + taken[p][c];
+      end
+      always_comb begin
+        if (!rst) a_bulk_share : assert (served[p][c] + left <= quantum_c);
+      end
     end
   end
 `endif
