@@ -153,6 +153,7 @@ module fv_cm_bank #(
   logic [CM_DEPTH-1:0] used;
   logic [CM_DEPTH-1:0][LOC_W-1:0] owner;
   logic [CM_DEPTH-1:0][SEQ_W-1:0] seq;
+  logic [CM_DEPTH-1:0][CM_ADDR_W-1:0] prev;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -162,6 +163,7 @@ module fv_cm_bank #(
         used[write_addr]  <= 1'b1;
         owner[write_addr] <= wr_loc;
         seq[write_addr]   <= enq_seq[wr_loc];
+        prev[write_addr]  <= u_bank.wr_tail;
       end
       if (do_read) begin
         used[read_addr] <= 1'b0;
@@ -188,12 +190,14 @@ module fv_cm_bank #(
   // The invariants are gathered in four groups: counts and pipeline, lists,
   // addresses, free list. A job can assert one group while it assumes every
   // group in the cycle before, which makes its induction step far smaller.
+  // The address group can also be asserted in two halves (groups 4 and 5).
   logic [3:0] group_ok;
   logic past_ok;
   logic past_valid;
   logic count_ok;
   logic [LOCS-1:0] list_ok;
-  logic [CM_DEPTH-1:0] addr_ok;
+  logic [CM_DEPTH-1:0] place_ok;
+  logic [CM_DEPTH-1:0] prev_ok;
   logic [CM_DEPTH-1:0] free_ok;
 
   always_comb begin
@@ -233,17 +237,16 @@ module fv_cm_bank #(
     wire [NEXT_W-1:0] link = u_bank.next_ram.flops.mem_reg[a];
     wire [CM_ADDR_W-1:0] n = link[CM_ADDR_W-1:0];
     wire [CM_ADDR_W-1:0] f = u_bank.free_fifo.data_reg[a];
-    logic distinct;
-    always_comb begin
-      distinct = 1'b1;
-      for (int b = a + 1; b < CM_DEPTH; b++) begin
-        if (used[a] && used[b] && owner[a] == owner[b] && seq[a] == seq[b]) distinct = 1'b0;
-      end
-    end
-    assign addr_ok[a] = distinct && (!used[a] || (a < fresh && owner[a] < LOCS
-        && seq[a] - deq_seq[owner[a]] < stored[owner[a]]
-        && (seq[a] == enq_seq[owner[a]] - 1'b1
-        || (n < CM_DEPTH && used[n] && owner[n] == owner[a] && seq[n] == seq[a] + 1'b1))));
+    wire [LOC_W-1:0] l = owner[a];
+    wire [CM_ADDR_W-1:0] p = prev[a];
+    wire [NEXT_W-1:0] prev_link = u_bank.next_ram.flops.mem_reg[p];
+    assign place_ok[a] = !used[a] || (a < fresh && l < LOCS
+        && seq[a] - deq_seq[l] < stored[l]
+        && (seq[a] == enq_seq[l] - 1'b1
+        || (n < CM_DEPTH && used[n] && owner[n] == l && seq[n] == seq[a] + 1'b1)));
+    assign prev_ok[a] = !used[a] || (seq[a] == deq_seq[l] ? a == head[l*CM_ADDR_W+:CM_ADDR_W] :
+        (p < CM_DEPTH && used[p] && owner[p] == l && seq[p] == seq[a] - 1'b1
+        && prev_link[CM_ADDR_W-1:0] == a));
     assign free_ok[a] = (used[a] || a >= fresh || (seq[a] < CM_DEPTH && ring_offset(
         seq[a]
     ) < free_count && u_bank.free_fifo.data_reg[seq[a]] == a)) && (ring_offset(
@@ -251,7 +254,7 @@ module fv_cm_bank #(
     ) >= free_count || (f < fresh && !used[f] && seq[f] == a));
   end
 
-  assign group_ok = {&free_ok, &addr_ok, &list_ok, count_ok};
+  assign group_ok = {&free_ok, &place_ok && &prev_ok, &list_ok, count_ok};
 
   always_ff @(posedge clk) begin
     past_valid <= !rst;
@@ -264,6 +267,8 @@ module fv_cm_bank #(
       if (INV_GROUP < 0 || INV_GROUP == 0) h_counts : assert (group_ok[0]);
       if (INV_GROUP < 0 || INV_GROUP == 1) h_lists : assert (group_ok[1]);
       if (INV_GROUP < 0 || INV_GROUP == 2) h_addresses : assert (group_ok[2]);
+      if (INV_GROUP == 4) h_places : assert (&place_ok);
+      if (INV_GROUP == 5) h_predecessors : assert (&prev_ok);
       if (INV_GROUP < 0 || INV_GROUP == 3) h_free_list : assert (group_ok[3]);
     end
   end
