@@ -70,9 +70,10 @@ formal:
 	    fi'
 
 # formal-induct: k-induction of the three cell stores with their shadow
-# invariants, outside ci for its run time. Each job proves its four groups of
-# invariants one after the other, with two solvers side by side, and anything
-# but a pass fails the target
+# invariants, and the cycles the dispatcher's bound must reach, outside ci for
+# its run time. Each store job proves its four groups of invariants one after
+# the other, with two solvers side by side, and anything but a pass fails the
+# target
 formal-induct:
 	mkdir -p $(BUILD)/formal-induct
 	@for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \

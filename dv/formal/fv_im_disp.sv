@@ -282,4 +282,46 @@ module fv_im_disp #(
     end
   end
 
+`ifdef REACH
+  // witnesses that the bound reaches a location at its cap and a queue that
+  // moves to another center module
+  logic [MOD_PORTS-1:0][QUEUES-1:0] was_granted;
+  logic [MOD_PORTS-1:0][QUEUES-1:0][CM_W-1:0] first_link;
+  logic moved;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      was_granted <= '0;
+      moved <= 1'b0;
+    end else begin
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        automatic logic [QUEUE_W-1:0] q = u_disp.take_queue[a*QUEUE_W+:QUEUE_W];
+        automatic logic [CM_W-1:0] j = u_disp.take_link[a*CM_W+:CM_W];
+        if (u_disp.take_vld[a]) begin
+          if (!was_granted[a][q]) first_link[a][q] <= j;
+          was_granted[a][q] <= 1'b1;
+          if (was_granted[a][q] && first_link[a][q] != j) moved <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic at_cap;
+  always_comb begin
+    at_cap = 1'b0;
+    for (int j = 0; j < CENTERS; j++)
+    for (int o = 0; o < MODULES; o++)
+    for (int l = 0; l < BANK_LOCS; l++)
+    if (location_cells(j, o, l) == 1 + u_disp.u_credit.loc_cap) at_cap = 1'b1;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      c_cap_two : cover (at_cap && u_disp.u_credit.loc_cap >= 1);
+      c_cap_three : cover (at_cap && u_disp.u_credit.loc_cap >= 2);
+      c_moved : cover (moved);
+    end
+  end
+`endif
+
 endmodule
