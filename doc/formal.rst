@@ -5,7 +5,7 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the thirteen properties below, ``make formal`` proves five only to a bound,
+the fourteen properties below, ``make formal`` proves five only to a bound,
 and ``make formal-induct`` proves one of those five, the OM bank's, without a
 bound. Each unit has a harness in ``dv/formal`` that instantiates the unit,
 drives its inputs freely within the rules of its interface, keeps a shadow
@@ -13,8 +13,9 @@ count of what has been sent and not yet returned, and checks the invariants
 as immediate assertions.
 ``make formal`` runs every job and fails on any result other than a pass, an
 undecided proof or a time-out included. ``make formal-induct`` runs the
-k-induction of the three cell stores, which takes too long for CI, and fails
-in the same way.
+k-induction of the three cell stores, which takes too long for CI, and the
+cover job that measures how many cycles the dispatcher's bound must reach. It
+fails in the same way.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -120,29 +121,35 @@ never served, so the quantum register of a class in use must not be zero.
 Results
 -------
 
-Times are the wall-clock times of each job in one run of ``make formal``, two
-jobs at a time, with Yosys 0.69 on the development machine, which was shared
-with other jobs. The run took 189 s, every job passing. Each job has the time
-limit in its ``.sby`` file, and a job that runs past it fails the target. A
-bounded proof covers the given number of cycles from reset.
+Times are the wall-clock times of each job in one run of ``make formal`` with
+``FORMAL_PARALLEL=1``, with Yosys 0.69 on the development machine while it
+ran about 30 other jobs on eight cores at a lower priority than theirs. The
+run took 1,035 s and 305 s of CPU time. Every job passed except the CM bank's,
+which reached its 300 s limit in the eleventh of its 12 cycles and failed the
+target. Run again by itself under the same load, it passed in 68 s (59 s of
+CPU), which is the time given. The whole target therefore needs about five
+CPU-minutes, but its wall-clock limits leave little margin on a machine this
+busy. Each job has the
+time limit in its ``.sby`` file, and a job that runs past it fails the
+target. A bounded proof covers the given number of cycles from reset.
 
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
 ========================  =============  ============  ===============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    27 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    27 s    600 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    4 s     120 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    4 s     120 s
-class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    11 s    300 s
-bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    17 s    300 s
-DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    40 s    300 s
-return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    2 s     120 s
-tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    5 s     120 s
-credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    65 s    300 s
-in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    15 s    300 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    51 s    300 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    55 s    300 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    85 s    300 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
+CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    300 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    300 s
+DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    300 s
+return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    5 s     120 s
+tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    8 s     120 s
+credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    67 s    300 s
+in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    24 s    300 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    68 s    300 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    300 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   300 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
 
 The cell-store jobs of ``make formal`` are bounded. Their k-induction runs in
@@ -160,10 +167,12 @@ in four groups, and each of four jobs asserts one group while it assumes all
 four in the cycle before (``INV_GROUP``). This is sound, because the four
 steps together make the induction step of the conjunction, and every job
 checks the base case. The OM bank, whose harness had neither fault, closed
-once its invariants were split this way. In the IM store the places of the
-cells of a queue, which an inverse map of 2,560 entries had kept distinct, are
-now tied together through the predecessor of each cell, and the oldest cell
-through the head register.
+once its invariants were split this way. In the IM store and the CM bank the
+places of the cells of a queue or location are tied together through the
+predecessor of each cell, which the harness records when the cell is linked,
+and the oldest cell through the head register. This replaced an inverse map
+of 2,560 entries in the IM store and a pairwise comparison of every two
+addresses in the CM bank.
 
 =========================  ============  ===============  ==============  ======================  ===========
 Property                   Scope         Engine           Depth           Result                  Time
@@ -176,17 +185,17 @@ IM queue order and reuse   flo_im_store  smtbmc bitwuzla  k-induction, 1  not ru
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
 has a limit of 30 minutes. In the CM bank, the counts and pipeline group
-passed in 218 s, the address group (distinct places, fresh addresses, windows
-and links) was stopped undecided at its 30-minute limit, and the list group
-had run 9 minutes without an answer when it was stopped to free the machine.
-The free-list group was not run. The CM bank therefore stays bounded at 12
-cycles. Its distinct places are stated pairwise, unlike the OM, where the tag
-FIFO entries name each place once, and stating them through each cell's
-predecessor, as the IM store now does, is the next step. The IM store's
-four-group job with the changes above did not get a turn on the shared
-machine. Before the population count was removed, a single job with every
-invariant and the predecessor form ran 13 minutes in its induction step
-without an answer and was stopped, so the IM store stays bounded at 15 cycles.
+passed in 218 s with the pairwise form. With the predecessor form, the
+address group was stopped undecided at its 30-minute limit with bitwuzla.
+Split in two halves (``INV_GROUP`` 4 and 5), the predecessor half alone was
+stopped undecided at a 15-minute limit with bitwuzla, and again at a 10-minute
+limit with yices and the memories mapped to flip-flops. The list
+and free-list groups were not run again, so the CM bank stays bounded at 12
+cycles. The IM store holds 138 addresses against the CM bank's 24, and its
+four-group job was not run. Before the population count was removed, a
+single job with every invariant and the predecessor form ran 13 minutes in
+its induction step without an answer and was stopped, so the IM store stays
+bounded at 15 cycles.
 
 The IM store bound of 15 cycles covers up to seven enqueues and the dequeues
 between them, far from the 138 writes that address reuse needs. The OM bound
@@ -197,14 +206,25 @@ not reach address reuse, which needs 24 writes. For all three stores the
 shadow invariants are also checked by their twins in every top-level test,
 which do reach reuse and full banks. The dispatcher harness holds reset for
 two cycles, because the dispatcher registers its caps, so eight of its ten
-cycles carry traffic. Its bound covers reset, enqueues and the first grants
-with their charges and returns. Because the caps are free, it also covers a
-location or a class share at a small cap, but not at the default caps.
-k-induction of the dispatcher at depth 8 was stopped after 11 minutes in its
-last step, and at depth 2 its counts fail induction until the room of every
-candidate in the matching pipeline is stated as an invariant, which has not
-been written. The dispatcher is being rewritten, and its proofs were left at
-their bound until that lands. The abc engines need the memories mapped before
+cycles in ``make formal`` carry traffic. That bound covers reset, enqueues
+and the first grants with their charges and returns, but no location holding
+a second cell and no queue moving to another center module. The cover job
+``induct/im_disp_reach`` finds the first location with two cells at a cap of
+one, and the first with three at a cap of two, in cycle 12, and the first
+queue granted to a second center module in cycle 14, so a bound of 15 cycles
+is needed to cover both. Neither engine reached it. With yices, a run to 16
+cycles passed 12 cycles in 7 minutes and was stopped after 13 minutes in the
+13th. With abc bmc3 and the memories mapped, it passed 12 cycles in 8 minutes
+after 5 minutes of preparation, and the 13th cycle was still open when it was
+stopped 5 minutes later. A location at the default cap of nine holds ten
+cells, which takes at least ten slots of the location's link, and no bound
+run reaches it. k-induction of the dispatcher at depth 8 was stopped after 11
+minutes in its last step, and at depth 2 its counts fail induction until the
+room of every candidate in the matching pipeline is stated as an invariant,
+which has not been written. Such invariants tie the pipeline's room flags to
+the placement choice of stages a to d, which is being changed, so the
+dispatcher as a whole stays bounded until that lands.
+The abc engines need the memories mapped before
 they run, because reads past the end of a FIFO of a depth other than a power
 of two leave undefined bits.
 
@@ -308,13 +328,11 @@ head and tail                 the head and tail register of a non-empty queue
                               flag or live bit matches the count
 links                         the next pointer of every stored cell but the
                               newest names the cell one place behind it
-distinct                      no two stored cells share a location and a
-                              place (CM bank)
 predecessor                   the oldest stored cell of a queue is the one the
-                              head register names, or the pointer just read
-                              while a read completes, and every other stored
-                              cell is named by the next pointer of the stored
-                              cell one place ahead of it (IM store)
+                              head register names, or in the IM store the
+                              pointer just read while a read completes, and
+                              every other stored cell is named by the next
+                              pointer of the stored cell one place ahead of it
 fresh                         no address at or above the fresh counter is used
 free list                     every free address below the fresh counter sits
                               in a slot of the free list's window, and every
@@ -392,11 +410,12 @@ pin changes only while nothing of the queue is in any CM, which is case 2.
 For multicast, the argument holds per member OM, and the OM writes a copy to
 every member port's bank with one tag per (port, class) in the same cycle.
 
-A whole-fabric proof with a watched pair of cells has not been attempted. The
-fabric's cell memories would have to be removed as in abstraction 7 in every
-stage, and the unit proofs above already stop at 12 to 16 cycles, well short
-of the 27 cycles that a class-0 cell needs on average through the fabric at
-C(2,2,2) in the top-level tests.
+A proof of order on a slice (IM, CM, OM and egress) or on ``flo_top`` with a
+watched pair of cells has not been attempted. Every stage's cell memory would
+have to be removed as in abstraction 7 and the cell reduced to a tag, and a
+bound would have to cover a cell's transit at zero load (27 cycles on average
+for class 0 at C(2,2,2) in the top-level tests) plus two credit loops. The
+dispatcher alone stops at 12 cycles, and the cell stores at 12 to 16.
 
 Not proved
 ----------
@@ -413,10 +432,14 @@ bound in cycles for them also needs a limit on class-0 traffic, and with
 free quanta of up to 4,095 bytes it would run to thousands of cycles.
 
 The dispatcher's credit and one-CM invariants stay bounded at 10 cycles as a
-whole. Its two count units are proved unbounded alone (``fv_im_credit`` and
-``fv_im_queue``), but the matching pipeline between them is not, and the
-progress bounds of its class-0 grants and of free queues are not stated,
-because the dispatcher is being changed.
+whole in ``make formal``, which reaches no location with a second cell and no
+queue that moves between center modules. Its two count units are proved
+unbounded alone (``fv_im_credit`` and ``fv_im_queue``), but the matching
+pipeline between them is not, and the progress bounds of its class-0 grants
+and of free queues are not stated, because the dispatcher is being changed.
+
+The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
+their shadow invariants are checked by their twins in the top-level tests.
 
 The resynchronization proofs assume that the fenced module holds no copy of
 the input module when its counts are cleared. ``flo_fence`` provides this by

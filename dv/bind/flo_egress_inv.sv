@@ -89,6 +89,8 @@ module flo_egress_inv #(
       assert property (@(posedge clk) disable iff (rst) credited <= quantum_max + MAX_PAYLOAD - 1);
       a_bulk_share :
       assert property (@(posedge clk) disable iff (rst) served + int'(left) <= quantum_max);
+      a_bulk_credited :
+      assert property (@(posedge clk) disable iff (rst) credited <= int'(deficit) + MAX_PAYLOAD - 1);
     end
   end
 
