@@ -189,9 +189,11 @@ passed in 218 s with the pairwise form. With the predecessor form, the
 address group was stopped undecided at its 30-minute limit with bitwuzla.
 Split in two halves (``INV_GROUP`` 4 and 5), the predecessor half alone was
 stopped undecided at a 15-minute limit with bitwuzla, and again at a 10-minute
-limit with yices and the memories mapped to flip-flops. The list
-and free-list groups were not run again, so the CM bank stays bounded at 12
-cycles. The IM store holds 138 addresses against the CM bank's 24, and its
+limit with yices and the memories mapped to flip-flops. Property-directed
+reachability (abc pdr) on the bounded harness, which needs no written
+invariants, was stopped after 10 minutes without an answer. An earlier list
+group had run 9 minutes without an answer, and the free-list group has never
+run, so the CM bank stays bounded at 12 cycles. The IM store holds 138 addresses against the CM bank's 24, and its
 four-group job was not run. Before the population count was removed, a
 single job with every invariant and the predecessor form ran 13 minutes in
 its induction step without an answer and was stopped, so the IM store stays
