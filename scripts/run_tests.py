@@ -12,8 +12,9 @@ only when the simulator exits 0 and prints "PASS <name>". A test named in the
 known-issues file may fail without failing the run; it is still reported.
 
 A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
-the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone. The
-other tests run first, --jobs at a time, then the large ones one after another.
+the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone: the
+large ones run first, one after another, then the others, --jobs at a time and
+longest first by the wall times of --times.
 """
 
 import argparse
@@ -101,6 +102,17 @@ def read_known(path):
     return known
 
 
+def read_times(path):
+    times = {}
+    if path and os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                words = raw.split("#", 1)[0].split()
+                if len(words) == 2:
+                    times[words[0]] = float(words[1])
+    return times
+
+
 def model_sources():
     return sorted(os.path.join(MODEL_DIR, f) for f in os.listdir(MODEL_DIR) if f.endswith(".c"))
 
@@ -172,6 +184,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--select", default="ci")
     parser.add_argument("--known")
+    parser.add_argument("--times", help="wall time of each line, to start the longest first")
     args = parser.parse_args()
 
     for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM", "FLO_SIM_RANDOM"):
@@ -206,14 +219,15 @@ def main():
             failed.append(name)
             print(f"      log: {log}")
 
-    small = [t for t in tests if not t["large"]]
-    large = [t for t in tests if t["large"]]
+    # lines missing from the times file start first
+    times = read_times(args.times)
+    small = sorted((t for t in tests if not t["large"]), key=lambda t: -times.get(t["name"], float("inf")))
+    for test in (t for t in tests if t["large"]):
+        report(run(test, args.build))
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run, t, args.build) for t in small]
         for future in concurrent.futures.as_completed(futures):
             report(future.result())
-    for test in large:
-        report(run(test, args.build))
 
     if known_failed:
         print(f"known issues failing as listed: {' '.join(sorted(known_failed))}")
