@@ -17,7 +17,33 @@ VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
 all: ci
 
-ci: lint test elab coverage formal mutants
+# ci: the targets side by side, started in this order as slots free up. The
+# tests begin with their full-size lines, one at a time, and the other targets
+# need little memory, so they may run beside them. The wall-clock limits of the
+# proofs, the test lines and the mutant rows hold only while a job gets most of
+# a core, so below four jobs two targets run at once and the proofs one at a
+# time.
+CI_PARTS := test formal lint elab coverage mutants
+CI_NARROW = $(filter 1 2 3,$(JOBS))
+CI_PARALLEL = $(if $(CI_NARROW),2,4)
+CI_HALF = $(if $(filter 1,$(JOBS)),1,$(shell expr $(JOBS) / 2))
+
+ci:
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
+	@$(MAKE) --no-print-directory -k -O -j $(CI_PARALLEL) $(CI_PARTS:%=ci-%) || true
+	@echo "ci results:"; status=0; \
+	for part in $(CI_PARTS); do \
+	    cat $(BUILD)/ci/$$part.result 2>/dev/null || echo "$$part: did not run"; \
+	    grep -q ': pass' $(BUILD)/ci/$$part.result 2>/dev/null || status=1; \
+	done; exit $$status
+
+# a part always succeeds and leaves its result, so that one failure does not
+# stop the others
+ci-%:
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $* LINT_PARALLEL=2 FORMAL_PARALLEL=$(if $(CI_NARROW),1,2) \
+	    JOBS=$(if $(filter coverage mutants,$*),$(CI_HALF),$(JOBS)); then result=pass; else result=FAIL; fi; \
+	echo "$*: $$result in $$(( $$(date +%s) - start )) s" | tee $(BUILD)/ci/$*.result
 
 # lint: both shipped builds in slang, the reduced one in Verilator, and every
 # unit alone at full size in Verilator, whose lint of the full-size top level
@@ -26,8 +52,11 @@ LINT_UNITS := $(filter-out common,$(patsubst rtl/%/files.f,%,$(UNIT_LISTS)))
 
 lint: lint-top lint-units
 
+LINT_PARALLEL ?= $(JOBS)
+
+# stats and im_disp take longest, so they start first
 lint-units:
-	@printf '%s\n' $(LINT_UNITS) | xargs -P $(JOBS) -I{} sh -c \
+	@printf '%s\n' $(filter stats im_disp,$(LINT_UNITS)) $(filter-out stats im_disp,$(LINT_UNITS)) | xargs -P $(LINT_PARALLEL) -I{} sh -c \
 	    'echo "verilator lint flo_{} at default size"; \
 	     $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/{}/files.f --top-module flo_{}'
 
@@ -39,7 +68,7 @@ lint-top:
 # test: unit and top-level lists, ci selection
 test:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --select ci \
-	    --known dv/tests/known_issues.txt dv/unit/tests.txt dv/tests/tests.txt
+	    --known dv/tests/known_issues.txt --times dv/tests/times.txt dv/unit/tests.txt dv/tests/tests.txt
 
 test-long:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test-long --jobs $(JOBS) --select long \
