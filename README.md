@@ -63,13 +63,15 @@ targets:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top level at C(4,4,4) with two classes and on every unit alone at C(8,8,8), and slang on the top level at C(8,8,8) and C(4,4,4) |
-| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, two of them at C(8,8,8), each of those alone |
+| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, two of them at C(8,8,8), which run first and one at a time, then the others longest first |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of selected top-level tests in Verilator at C(2,2,2) and C(2,4,2) with two classes, merged (`dv/tests/README.rst`) |
 | `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
 | `make mutants` | deliberate one-line faults, each on a copy of the RTL, against its test (`dv/mutants/README.rst`) |
 
-In the last fresh clone on eight cores, `.ci/run` passed in 44 minutes: lint, test (133 passed, with the eight listed known issues failing as listed), elab, coverage (94.7% of lines, 94.3% of branches, 32 of 32 cover points, 312 s), formal (13 jobs pass) and mutants (36 of 36 rows). It used 3.5 hours of CPU time and 12.7 GB at most, so on two cores it would take at least 104 minutes, inside the two-hour limit by a small margin. It has not been timed on two cores.
+`make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
+
+In the last fresh clone on eight cores, before the targets ran side by side, `.ci/run` passed in 44 minutes: lint, test (133 passed, with the eight listed known issues failing as listed), elab, coverage (94.7% of lines, 94.3% of branches, 32 of 32 cover points, 312 s), formal (13 jobs pass) and mutants (36 of 36 rows). It used 3.5 hours of CPU time and 12.7 GB at most, so on two cores it would take at least 104 minutes, inside the two-hour limit by a small margin. It has not been timed on two cores.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
@@ -139,16 +141,16 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962, slowest flow at w = 1 0.959 (spread margin of two cells) | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
-| multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`) |
+| multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
 | fence at line rate, C(4,4,4) and C(2,2,2) | 0.739 (before the dispatcher's spread rule) and 0.498 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
-| flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*`) |
-| single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double`, `ecc_multicast`) |
+| flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*.c222`), `make test-long` (`flush*` at C(4,4,4)) |
+| single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double.c222`, `ecc_multicast.c222`), `make test-long` (`ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
 | control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | pass at C(4,4,4): cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards, every credit back | | `make test` (`ecc_auto_fence`) |
-| control double errors on IM-to-CM and CM-to-OM links, in a multicast cell and read from an IM bank, `AUTO_FENCE` set and clear, C(4,4,4) and C(2,2,2) | cell counted once, every other cell once and in order, the lost cell's flow served afterwards, credits back to capacity, nothing fenced | | `make test` (`contain_*`) |
-| lost return, also with `FENCE_REQ` written 0 during the repair, on a module already draining, held draining by a pause, and on the last module in service | the blamed module fenced and resynchronized, then back in service carrying traffic, no loss or reordering | | `make test` (`lost_return*`, `fence_first_cycle`) |
+| control double errors on IM-to-CM and CM-to-OM links, in a multicast cell and read from an IM bank, `AUTO_FENCE` set and clear, C(4,4,4) and C(2,2,2) | cell counted once, every other cell once and in order, the lost cell's flow served afterwards, credits back to capacity, nothing fenced | | `make test` (`contain_*.c222`), `make test-long` (`contain_*` at C(4,4,4)) |
+| lost return, also with `FENCE_REQ` written 0 during the repair, on a module already draining, held draining by a pause, and on the last module in service | the blamed module fenced and resynchronized, then back in service carrying traffic, no loss or reordering | | `make test` (`lost_return*.c222`, `fence_first_cycle.c222`), `make test-long` (the same at C(4,4,4)) |
 
 ### Checks
 
