@@ -14,16 +14,20 @@ known-issues file may fail without failing the run; it is still reported.
 A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
 the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone: the
 large ones run first, one after another, then the others, --jobs at a time and
-longest first by the wall times of --times.
+longest first by the wall times of --times. A large line also waits for any
+other runner's large line on the same machine to end.
 """
 
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import re
 import shlex
 import subprocess
 import sys
+import tempfile
 import time
 
 TOP_FILELIST = "dv/tb/tb.f"
@@ -141,7 +145,24 @@ def passed_in(text, name, top):
     return bool(counts) and all(int(p) > 0 and int(f) == 0 for p, f in counts)
 
 
+@contextlib.contextmanager
+def machine_slot(large):
+    # two runners on one machine (two checkouts, say) must not hold two
+    # full-size simulations at once, because together they exceed its memory
+    if not large:
+        yield
+        return
+    with open(os.path.join(tempfile.gettempdir(), "flo_full_size.lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        yield
+
+
 def run(test, build):
+    with machine_slot(test["large"]):
+        return run_alone(test, build)
+
+
+def run_alone(test, build):
     folder = os.path.join(build, test["name"])
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "sim.log")
