@@ -153,6 +153,7 @@ def run(test, build):
             time.sleep(0.5)
     seconds = time.time() - start
     peak_gb = usage.ru_maxrss / 2**20
+    cpu = usage.ru_utime + usage.ru_stime
     with open(log, errors="replace") as handle:
         text = handle.read()
     passed = code == 0 and passed_in(text, test["name"], test["top"])
@@ -162,7 +163,7 @@ def run(test, build):
         body = text.split("\n", 1)[1] if "\n" in text else ""
         failures = re.findall(r"^FAIL .*$", body, re.M) or re.findall(r"^.*[Ee]rror.*$", body, re.M)
         reason = failures[0][:200] if failures else f"exit {code}, no PASS line"
-    return test["name"], bool(passed), reason, results, seconds, peak_gb, log
+    return test["name"], bool(passed), reason, results, seconds, cpu, peak_gb, log
 
 
 def main():
@@ -190,9 +191,9 @@ def main():
     failed, known_failed, passed = [], [], []
 
     def report(outcome):
-        name, ok, reason, results, seconds, peak_gb, log = outcome
+        name, ok, reason, results, seconds, cpu, peak_gb, log = outcome
         status = "pass" if ok else ("known" if name in known else "FAIL")
-        usage = f"{seconds:.0f} s, {peak_gb:.1f} GB"
+        usage = f"{seconds:.0f} s, {cpu:.0f} s cpu, {peak_gb:.1f} GB"
         print(f"{status:5} {name} ({usage})" + ("" if ok else f": {reason}"), flush=True)
         for line in results:
             print(f"      {line}")

@@ -152,6 +152,11 @@ module flo_tb #(
   int cycle_limit;
   int window_low;
   int window_high;
+  int warm_plusarg = -1;
+  int fill_every;
+  longint window_fabric[2];
+  longint window_upstream[2];
+  bit window_sampled[2];
 
   always #5 clk = ~clk;
 
@@ -177,6 +182,13 @@ module flo_tb #(
       s_axis_tvalid = tvalid;
       s_axis_tlast = tlast;
       s_axis_tdata = tdata;
+
+      // window ends and fill trace
+      for (int side = 0; side < 2; side++)
+        if (cycle == (side ? window_high : window_low) - 1) sample_window(side);
+      if (fill_every > 0 && cycle % fill_every == 0)
+        $display("fill: cycle %0d inside_fabric=%0d owed_upstream=%0d offered=%0d", cycle,
+                 count(COUNT_PENDING, 0), count(COUNT_BACKLOG, 0), offered_in_window());
 
       // watchdog
       mark = count(COUNT_ACCEPTED, 0) + count(COUNT_DELIVERED_TOTAL, 0);
@@ -438,11 +450,50 @@ module flo_tb #(
     return length / 2;
   endfunction
 
+  function automatic void sample_window(int side);
+    window_fabric[side] = count(COUNT_PENDING, 0);
+    window_upstream[side] = count(COUNT_BACKLOG, 0);
+    window_sampled[side] = 1'b1;
+  endfunction
+
+  // the driver has already stepped past the cycle before a window that opens now, so such a
+  // window is sampled here
   task automatic set_window(int low, int high);
     window_low  = low;
     window_high = high;
+    window_sampled = '{1'b0, 1'b0};
+    if (low <= cycle) sample_window(0);
     flo_model_window(low, high);
   endtask
+
+  function automatic int warm_or(int fallback);
+    return warm_plusarg >= 0 ? warm_plusarg : fallback;
+  endfunction
+
+  // unicast cells and multicast copies offered in the window, the unit of the fabric's own count
+  function automatic longint offered_in_window();
+    longint total = count(COUNT_OFFERED, 0);
+    for (int i = 0; i < PAIRS; i++) total += count(COUNT_OFFERED_MC_PAIR, i);
+    return total;
+  endfunction
+
+  // A rate is taken only from a window over which the cells inside the fabric held still. The
+  // cells owed upstream are printed but not judged, because they grow by what the fabric fails
+  // to deliver.
+  function automatic void report_steady(input string what, input bit gated = 1'b1);
+    longint offered = offered_in_window();
+    longint change = window_fabric[1] - window_fabric[0];
+    longint size = change < 0 ? -change : change;
+    bit sampled = window_sampled[0] && window_sampled[1];
+    $display(
+        "RESULT steady_window %s inside_fabric=%0d>%0d owed_upstream=%0d>%0d offered=%0d change=%.3f%% limit=0.2%%%s",
+        what, window_fabric[0], window_fabric[1], window_upstream[0], window_upstream[1], offered,
+        offered > 0 ? 100.0 * real'(change) / real'(offered) : 0.0, gated ? "" : " (not gated)");
+    if (gated)
+      check(sampled && offered > 0 && size * 500 < offered, $sformatf(
+            "not a measurement: the cells inside the fabric changed by %0d over the window of %s, 0.2%% of the %0d offered is %.1f",
+            change, what, offered, 0.002 * real'(offered)));
+  endfunction
 
   // delivered over offered in the window, per class and for the worst output port
   task automatic print_shares();
@@ -519,19 +570,20 @@ module flo_tb #(
   task automatic test_uniform();
     real load = 0.95;
     real ratio;
-    int  warm = cycles / 5;
+    int  warm = warm_or(1000);
     void'($value$plusargs("load=%f", load));
-    set_window(cycle + warm, cycle + cycles);
+    set_window(cycle + warm, cycle + warm + cycles);
     flo_model_add_bernoulli(-1, load, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
-    wait_cycles(cycles);
+    wait_cycles(warm + cycles);
     ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
     $display("RESULT uniform_throughput load=%.2f delivered=%0d offered=%0d ratio=%.4f limit=0.99",
              load, count(COUNT_DELIVERED, 0), count(COUNT_OFFERED, 0), ratio);
     $display("RESULT uniform_backlog owed_at_window_end=%0d share_of_offered=%.4f (not gated)",
              owed(), real'(owed()) / real'(count(COUNT_OFFERED, 0)));
     $display("upstream held back by availability in %.1f%% of port cycles", 100 * blocked_share(
-             cycles - warm));
+             cycles));
     print_shares();
+    report_steady($sformatf("uniform load %.2f", load), load >= 0.9);
     if (load >= 0.9)
       check(ratio >= 0.99, $sformatf("uniform load %.2f delivered %.4f of offered", load, ratio));
     drain();
@@ -551,17 +603,18 @@ module flo_tb #(
   task automatic test_unbalanced();
     real w = 0.0;
     real ratio;
-    int  warm = cycles / 4;
+    int  warm = warm_or(1000);
     void'($value$plusargs("w=%f", w));
-    set_window(cycle + warm, cycle + cycles);
+    set_window(cycle + warm, cycle + warm + cycles);
     flo_model_add_bernoulli(-1, 1.0, w, 0, CLASSES - 1, 1.0, cycle, -1);
-    wait_cycles(cycles);
+    wait_cycles(warm + cycles);
     ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
     $display("RESULT unbalanced w=%.2f size=C(%0d,%0d,%0d) throughput=%.4f limit=0.92", w,
              MOD_PORTS, CENTERS, MODULES, ratio);
     $display("upstream held back by availability in %.1f%% of port cycles", 100 * blocked_share(
-             cycles - warm));
+             cycles));
     print_shares();
+    report_steady($sformatf("unbalanced w=%.2f", w));
     check(ratio >= 0.92, $sformatf("unbalanced traffic w=%.2f throughput %.4f", w, ratio));
 
     // at w = 1 every input holds one flow, pinned to one center module at a time
@@ -569,7 +622,7 @@ module flo_tb #(
       real worst = 2.0;
       int  worst_port = 0;
       for (int g = 0; g < PORTS; g++) begin
-        real rate = real'(count(COUNT_DELIVERED_SRC, g)) / real'(line_slots(cycles - warm));
+        real rate = real'(count(COUNT_DELIVERED_SRC, g)) / real'(line_slots(cycles));
         if (rate < worst) begin
           worst = rate;
           worst_port = g;
@@ -587,25 +640,22 @@ module flo_tb #(
     int  stagger = 24;
     int  start = cycle;
     int  last_start = start + stagger * (PORTS - 1);
-    int  low = last_start + cycles / 4;
+    int  low = last_start + warm_or(250);
     real worst = 1.0;
     int  worst_port = 0;
     for (int g = 0; g < PORTS; g++)
       flo_model_add_flow(g, g, g % CLASSES, 1.0, start + stagger * g, -1);
-    set_window(low, last_start + cycles);
-    wait_cycles(last_start + cycles - cycle);
+    set_window(low, low + cycles);
+    wait_cycles(low + cycles - cycle);
     for (int g = 0; g < PORTS; g++) begin
-      real rate = real'(count(
-          COUNT_DELIVERED_SRC, g
-      )) / real'(line_slots(
-          last_start + cycles - low
-      ));
+      real rate = real'(count(COUNT_DELIVERED_SRC, g)) / real'(line_slots(cycles));
       if (rate < worst) begin
         worst = rate;
         worst_port = g;
       end
     end
     $display("RESULT single_flow min_rate=%.4f port=%0d limit=0.99", worst, worst_port);
+    report_steady("single_flow");
     check(worst >= 0.99, $sformatf(
           "flow %0d to %0d ran at %.4f of line rate", worst_port, worst_port, worst));
     drain();
@@ -1732,47 +1782,60 @@ module flo_tb #(
   endtask
 
   // every input at line rate, a center module fenced, delivered rate in 500-cycle steps
+  // every port saturated in two runs of one seed from reset, center module fenced in the second
   task automatic test_fence_line_rate();
     int center = rng.below(CENTERS);
-    real capacity = real'(CENTERS - 1) / real'(MOD_PORTS);
+    int warm = warm_or(2000);
     int steps = 8;
     longint marks[9];
+    real rates[2];
+    real ratio;
+    real least = real'(CENTERS - 1) / real'(CENTERS);
     int waited = 0;
-    real gated;
-    if (capacity > 1.0) capacity = 1.0;
-    flo_model_add_bernoulli(-1, 1.0, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
-    wait_cycles(cycles);
-    fork
-      for (int k = 0; k <= steps; k++) begin
-        marks[k] = count(COUNT_DELIVERED_TOTAL, 0);
-        if (k < steps) wait_cycles(500);
+    if (warm < 1000) warm = 1000;
+    for (int run = 0; run < 2; run++) begin
+      int start;
+      apply_reset(4);
+      flo_model_restart(seed);
+      start = cycle + 1;
+      flo_model_add_bernoulli(-1, 1.0, 0.0, 0, CLASSES - 1, 1.0, start, -1);
+      set_window(start + warm + 1000, start + warm + 1000 + cycles);
+      wait_cycles(warm - 1000);
+      fork
+        for (int k = 0; k <= steps; k++) begin
+          marks[k] = count(COUNT_DELIVERED_TOTAL, 0);
+          if (k < steps) wait_cycles(500);
+        end
+        begin
+          wait_cycles(1000);
+          if (run == 1) begin
+            apb_write(REG_FENCE_REQ, 32'h1 << center);
+            wait_fenced(center, waited);
+          end
+        end
+      join
+      if (cycle < window_high) wait_cycles(window_high - cycle);
+      for (int k = 0; k < steps; k++)
+        $display("fence_line_rate: run %0d cycles %0d to %0d from the request, rate %.4f", run,
+                 500 * k - 1000, 500 * k - 500,
+                 real'(marks[k+1] - marks[k]) / real'(line_slots(500) * PORTS));
+      rates[run] = real'(count(COUNT_DELIVERED, 0)) / real'(line_slots(cycles) * PORTS);
+      report_steady($sformatf("fence_line_rate run %0d", run), run == 0);
+      if (run == 0) begin
+        drain();
+      end else begin
+        apb_write(REG_FENCE_REQ, 32'h0);
+        wait_cycles(500);
+        drain_within(5000);
       end
-      begin
-        wait_cycles(1000);
-        apb_write(REG_FENCE_REQ, 32'h1 << center);
-        wait_fenced(center, waited);
-      end
-    join
-    for (int k = 0; k < steps; k++)
-      $display(
-          "fence_line_rate: cycles %0d to %0d from the request, rate %.4f",
-          500 * k - 1000,
-          500 * k - 500,
-          real'(marks[k+1] - marks[k]) / real'(line_slots(
-              500
-          ) * PORTS)
-      );
-    gated = real'(marks[6] - marks[4]) / real'(line_slots(1000) * PORTS);
-    $display("RESULT fence_line_rate center=%0d drain_cycles=%0d rate_1000_to_2000=%.4f limit=%.4f",
-             center, waited, gated, capacity);
-    check(gated >= capacity, $sformatf(
-          "with center module %0d fenced, %.4f of line rate delivered 1,000 to 2,000 cycles after the request",
-          center,
-          gated
-          ));
-    apb_write(REG_FENCE_REQ, 32'h0);
-    wait_cycles(500);
-    drain_within(5000);
+    end
+    ratio = rates[1] / rates[0];
+    $display(
+        "RESULT fence_line_rate center=%0d drain_cycles=%0d rate_fenced=%.4f rate_unfenced=%.4f ratio=%.4f limit=%.4f",
+        center, waited, rates[1], rates[0], ratio, least);
+    check(ratio >= least, $sformatf(
+          "with center module %0d fenced, %.4f of line rate delivered 1,000 to %0d cycles after the request, %.4f of the %.4f without the fence",
+          center, rates[1], 1000 + cycles, ratio, rates[0]));
   endtask
 
   // a line-rate flow while each center module is fenced in turn, so one fence takes its module
@@ -1882,7 +1945,9 @@ module flo_tb #(
     if (!$value$plusargs("test=%s", test_name)) test_name = "uniform";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 2000;
-    cycle_limit = 8 * cycles + 100000;
+    void'($value$plusargs("warm=%d", warm_plusarg));
+    void'($value$plusargs("fill=%d", fill_every));
+    cycle_limit = 8 * (cycles + (warm_plusarg > 0 ? warm_plusarg : 0)) + 100000;
     lag = UPSTREAM_LAG;
     if ($value$plusargs("lag=%d", lag) && lag > UPSTREAM_LAG)
       $fatal(

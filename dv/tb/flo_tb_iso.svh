@@ -196,7 +196,8 @@
 
   // one input bursts into eight pairs in turn and each pair is paused while its burst runs, beside
   // a half-rate flow of that class from the same input; a multicast burst to a paused member may
-  // follow
+  // follow. The bursts take only the rest of the line rate, because an input offered more than it
+  // can send shares it by the upstream scheduler, which would then set the flow's rate.
   task automatic test_pause_in_turn();
     int warm = 1000;
     int burst = 240;
@@ -218,15 +219,17 @@
     if (multicast) iso_group(group, map);
     iso_feed(FEED_PACED, 0, beside, cls, rate, 0, -1);
     for (int i = 0; i < pairs; i++) begin
-      iso_feed(FEED_PACED, 0, first + i, cls, 1.0, warm + i * burst, warm + (i + 1) * burst);
+      iso_feed(FEED_PACED, 0, first + i, cls, 1.0 - rate, warm + i * burst, warm + (i + 1) * burst);
       iso_pause(first + i, cls, warm + i * burst + pause_delay);
     end
     if (multicast)
-      iso_feed(FEED_MULTICAST, 0, group, cls, 1.0, warm + pairs * burst,
+      iso_feed(FEED_MULTICAST, 0, group, cls, 1.0 - rate, warm + pairs * burst,
                warm + (pairs + 1) * burst);
     $display("%s: port 0 bursts into ports %0d to %0d class %0d for %0d cycles each%s", test_name,
              first, first + pairs - 1, cls, burst, multicast ? $sformatf
              (", then into group %0d (ports 0x%0h)", group, map) : "");
+    $display("%s: port 0 offered %.2f of line rate during a burst (flow %.2f, burst %.2f)",
+             test_name, rate + (1.0 - rate), rate, 1.0 - rate);
     iso_compare(warm, 0, beside, cls, rate, $sformatf(
                 "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
   endtask
@@ -295,7 +298,7 @@
   // n - 1 inputs of one input module share one port, the last input of that module sends to
   // another port of the same output module, all in one class
   task automatic test_hot_spot();
-    int warm = 1000;
+    int warm = warm_or(1000);
     int cls = CLASSES - 1;
     int hot = MOD_PORTS;
     int second = MOD_PORTS + 1;
@@ -312,6 +315,7 @@
         "RESULT hot_spot class=%0d shared_port=%0d rate=%.4f single_port=%0d rate=%.4f limit=0.99",
         cls, hot, rates[0], second, rates[1]);
     print_shares();
+    report_steady("hot_spot");
     foreach (ports[i])
       check(rates[i] >= 0.99, $sformatf("port %0d received %.4f of line rate", ports[i], rates[i]));
     drain();
@@ -376,7 +380,7 @@
   // multicast at line rate from one port to every port, then from every port of input module 0
   // to disjoint groups
   task automatic test_multicast_rate();
-    int  warm = 500;
+    int  warm = warm_or(500);
     int  cls = CLASSES > 1 ? 1 : 0;
     int  src = 0;
     int  group = 1;
@@ -402,6 +406,7 @@
     $display(
         "RESULT multicast_rate source=%0d class=%0d members=%0d min_rate=%.4f port=%0d limit=0.99",
         src, cls, PORTS, worst, worst_port);
+    report_steady("multicast_rate");
     check(worst >= 0.99, $sformatf(
           "multicast of port %0d class %0d at line rate reached port %0d at %.4f of line rate",
           src,
@@ -457,7 +462,7 @@
   // the first port of every input module sends a line-rate flow to its own port of output
   // module 0, so the flows meet only on the links from the center modules to that module
   task automatic test_om_fan_in();
-    int warm = 1000;
+    int warm = warm_or(1000);
     int stagger = 24;
     int cls = CLASSES - 1;
     bit mixed = $test$plusargs("mixed");
@@ -494,6 +499,7 @@
     end
     $display("RESULT om_fan_in flows=%0d min_rate=%.4f flow=%0d>%0d.%0d limit=0.99", flows, worst,
              worst_flow * MOD_PORTS, worst_flow, classes[worst_flow]);
+    report_steady("om_fan_in");
     check(worst >= 0.99, $sformatf(
           "the flow from port %0d to port %0d class %0d ran at %.4f of line rate",
           worst_flow * MOD_PORTS,
