@@ -25,7 +25,9 @@ def read_trace(path):
     if len(samples) < 8:
         sys.exit(f"{path}: too few fill samples")
     # the drain after the window offers nothing and empties the fabric
-    while len(samples) > 1 and samples[-1][3] == samples[-2][3]:
+    steps = sorted(b[3] - a[3] for a, b in zip(samples, samples[1:]))
+    usual = steps[len(steps) // 2]
+    while len(samples) > 1 and samples[-1][3] - samples[-2][3] < usual / 2:
         samples.pop()
     start = samples[0][0]
     return [(c - start, fabric, upstream, offered) for c, fabric, upstream, offered in samples]
