@@ -475,3 +475,31 @@ now in the design or the reason for none, and the test or run that covers it.
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
+   * - E1
+     - A steady-state window judged on the cells owed upstream is a 99.8%
+       gate. The upstream queues are unbounded, so those cells change over a
+       window by exactly the offered minus the delivered cells, and a change
+       below 0.2% of the offered cells exists only where 99.8% is delivered.
+       The saturating lines (``unbalanced`` at 0.92, the fence) could never
+       qualify.
+     - serious
+     - The warm-up and window are judged on the cells held inside the
+       fabric, which the pools bound, and the gate stays the delivered share
+       of the window. Both counts are printed at the window's ends, and a
+       window over which the cells inside the fabric change by 0.2% of the
+       offered cells or more fails as no measurement.
+     - top-level tests ``uniform``, ``unbalanced``, ``single_flow``,
+       ``hot_spot``, ``multicast_rate`` and ``fence_line_rate`` at every
+       size, one seed in ``ci`` and three in ``long``, each printing
+       ``RESULT steady_window``
+   * - E2
+     - A fence ratio taken below saturation does not measure capacity. At
+       load 0.8 the unfenced rate is 0.80, so a fabric stuck at 0.72 after
+       the fence passes.
+     - serious
+     - Both runs saturate every port, from reset on one seed, and the
+       unfenced rate over the same cycles is the capacity. The fenced rate
+       1,000 to 2,000 cycles after the request must be at least (m - 1)/m
+       of it.
+     - top-level test ``fence_line_rate`` at C(2,2,2) (``ci``), C(4,4,4)
+       and C(8,8,8) (``long``)

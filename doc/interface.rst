@@ -560,6 +560,27 @@ cells of one (port, class) from several     arrive in one slot, so their order i
 center modules in one slot
 ==========================================  =====================================================
 
+Test conditions
+---------------
+
+Throughput targets hold in steady state. A measurement opens its window once
+the cells held inside the block (accepted at the inputs and not yet delivered
+or dropped) have stopped growing, and the window is long enough that their
+number changes over it by less than 0.2% of the cells offered in it. Near
+saturation that number grows for thousands of cycles, and a shorter window
+measures the fill of the buffers rather than the rate. Cells still waiting
+upstream are not part of the criterion, because they grow by exactly what the
+block fails to deliver. A target is met when the worst of three seeds meets
+it.
+
+Capacity after a fence is the rate that the block delivers with every center
+module in service, not the line rate of its ports. It is measured with load
+1.0 on every input in two runs of one seed from reset, one with the fence and
+one without, and the rate delivered from 1,000 to 2,000 cycles after the
+request must be at least (m - 1)/m of the unfenced rate over the same cycles.
+Below saturation the unfenced rate is the offered load, so such a run cannot
+show capacity.
+
 Internal interfaces
 -------------------
 
