@@ -1781,25 +1781,36 @@ module flo_tb #(
     $display("RESULT multicast_member_pause copies=%0d", count(COUNT_MC_COPIES, 0));
   endtask
 
-  // every input at line rate, a center module fenced, delivered rate in 500-cycle steps
-  // every port saturated in two runs of one seed from reset, center module fenced in the second
+  // Every port saturated in two runs of one seed from reset, a center module fenced in the
+  // second. The rates compare over the same cycles, 1,000 cycles after the request onwards. A
+  // window of 1,000 cycles offers too few cells to hold the fabric's fill within 0.2%, so the
+  // unfenced run is judged steady over a longer span from the request (+steady).
   task automatic test_fence_line_rate();
     int center = rng.below(CENTERS);
     int warm = warm_or(2000);
-    int steps = 8;
-    longint marks[9];
+    int steady = 6000;
+    int first = 4;
+    int last = first + cycles / 500;
+    int steps = last > 8 ? last : 8;
+    longint marks[];
     real rates[2];
     real ratio;
     real least = real'(CENTERS - 1) / real'(CENTERS);
     int waited = 0;
+    void'($value$plusargs("steady=%d", steady));
     if (warm < 1000) warm = 1000;
+    if (steady < 1000 + cycles) steady = 1000 + cycles;
+    marks = new[steps + 1];
     for (int run = 0; run < 2; run++) begin
       int start;
+      int request;
       apply_reset(4);
       flo_model_restart(seed);
       start = cycle + 1;
+      request = start + warm;
       flo_model_add_bernoulli(-1, 1.0, 0.0, 0, CLASSES - 1, 1.0, start, -1);
-      set_window(start + warm + 1000, start + warm + 1000 + cycles);
+      if (run == 0) set_window(request, request + steady);
+      else set_window(request + 1000, request + 1000 + cycles);
       wait_cycles(warm - 1000);
       fork
         for (int k = 0; k <= steps; k++) begin
@@ -1819,7 +1830,7 @@ module flo_tb #(
         $display("fence_line_rate: run %0d cycles %0d to %0d from the request, rate %.4f", run,
                  500 * k - 1000, 500 * k - 500,
                  real'(marks[k+1] - marks[k]) / real'(line_slots(500) * PORTS));
-      rates[run] = real'(count(COUNT_DELIVERED, 0)) / real'(line_slots(cycles) * PORTS);
+      rates[run] = real'(marks[last] - marks[first]) / real'(line_slots(cycles) * PORTS);
       report_steady($sformatf("fence_line_rate run %0d", run), run == 0);
       if (run == 0) begin
         drain();
