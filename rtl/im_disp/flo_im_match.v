@@ -160,6 +160,7 @@ module flo_im_match #(
   // requests per level in link space, class 0 before its correction
   wire [LEVELS*CELLS-1:0] req_link;
   wire [2*CELLS-1:0] ok_link;
+  wire [2*CELLS-1:0] retry_link;
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_level
       reg [CENTERS-1:0] pin1;
@@ -199,8 +200,12 @@ module flo_im_match #(
       assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ?
           urg_free1 & ~claim1 : free1 & ~claim1;
 
+      // class-0 requests the correction keeps, offered again in the second pass
+      assign retry_link[a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} : pin0;
+      assign retry_link[CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
+
       // free grants of the second pass go to the urgent queue of the bank
-      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free_ok[(a*CLASSES)*CENTERS+:CENTERS];
+      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       for (p = 1; p < CLASSES; p = p + 1) begin : g_take
         localparam integer AP = a * CLASSES + p;
         assign free_take[AP*CENTERS+:CENTERS] = urgent_bank1 ? urgent_free[AP*CENTERS+:CENTERS] :
@@ -225,11 +230,12 @@ module flo_im_match #(
     end
   endgenerate
 
-  localparam VECTORS = LEVELS + 2;
-  wire [VECTORS*CELLS-1:0] link_space = {ok_link, req_link};
+  localparam VECTORS = LEVELS + 4;
+  wire [VECTORS*CELLS-1:0] link_space = {retry_link, ok_link, req_link};
   wire [VECTORS*CELLS-1:0] grid_space;
   wire [LEVELS*CELLS-1:0] req_grid = grid_space[0+:LEVELS*CELLS];
   wire [2*CELLS-1:0] ok_grid = grid_space[LEVELS*CELLS+:2*CELLS];
+  wire [2*CELLS-1:0] retry_grid = grid_space[(LEVELS+2)*CELLS+:2*CELLS];
   generate
     genvar lv;
     for (lv = 0; lv < VECTORS; lv = lv + 1) begin : g_grid
@@ -308,8 +314,40 @@ module flo_im_match #(
     end
   end
 
+  // A bank that the first pass left free and that still has a kept class-0
+  // request on a free link offers only class 0 in the second pass, so that
+  // the bank of a dropped class-0 grant does not go to bulk traffic.
+  wire [MOD_PORTS-1:0] rows_after = rows_b | rows_back;
+  wire [CENTERS-1:0] cols_after = cols_b | cols_back;
+  wire [MOD_PORTS-1:0] retry_row;
+  wire [2*CELLS-1:0] bulk_next;
+  generate
+    for (i = 0; i < MOD_PORTS; i = i + 1) begin : g_retry
+      wire [CENTERS-1:0] kept = retry_grid[i*CENTERS+:CENTERS] | retry_grid[CELLS+i*CENTERS+:CENTERS];
+      assign retry_row[i] = rows_after[i] && |(kept & cols_after);
+      assign bulk_next[i*CENTERS+:CENTERS] = retry_row[i] ? retry_grid[i*CENTERS+:CENTERS] :
+          req_grid[LEVEL_PIN1*CELLS+i*CENTERS+:CENTERS];
+      assign bulk_next[CELLS+i*CENTERS+:CENTERS] = retry_row[i] ?
+          retry_grid[CELLS+i*CENTERS+:CENTERS] : req_grid[LEVEL_FREE1*CELLS+i*CENTERS+:CENTERS];
+    end
+  endgenerate
+
+  // retried banks, back from grid rows to banks
+  reg [MOD_PORTS-1:0] retry_bank;
+  integer rb;
+  integer ri;
+  always @* begin
+    retry_bank = {MOD_PORTS{1'b0}};
+    for (rb = 0; rb < MOD_PORTS; rb = rb + 1) begin
+      for (ri = 0; ri < MOD_PORTS; ri = ri + 1) begin
+        if (row_of[rb*MOD_PORTS+ri] && retry_row[ri]) retry_bank[rb] = 1'b1;
+      end
+    end
+  end
+
   reg [CELLS-1:0] pin0_reg;
   reg [CELLS-1:0] free0_reg;
+  reg [MOD_PORTS-1:0] retry_reg;
   reg [MOD_PORTS-1:0] rows_reg;
   reg [CENTERS-1:0] cols_reg;
   reg [2*CELLS-1:0] bulk_reg;
@@ -327,7 +365,8 @@ module flo_im_match #(
       free0_reg <= free0_kept;
       rows_reg <= rows_b | rows_back;
       cols_reg <= cols_b | cols_back;
-      bulk_reg <= req_grid[LEVEL_PIN1*CELLS+:2*CELLS];
+      bulk_reg <= bulk_next;
+      retry_reg <= retry_bank;
       pin_ok_reg <= pin_ok;
       free_ok_reg <= free_ok;
       urgent_reg <= urgent_on;
@@ -451,11 +490,11 @@ module flo_im_match #(
               vld  = 1'b1;
               link = k[CM_W-1:0];
               for (c = 0; c < CLASSES; c = c + 1) begin
-                if ((lv2 < LEVEL_PIN1) == (c == 0))
+                if (!retry_reg[a] && (lv2 < LEVEL_PIN1) == (c == 0))
                   urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
               end
               for (c = 0; c < CLASSES; c = c + 1) begin
-                if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
+                if (!found && (retry_reg[a] ? c == 0 : (lv2 < LEVEL_PIN1) == (c == 0))) begin
                   if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
                     if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
                       found = 1'b1;

@@ -729,6 +729,32 @@ module tb_flo_im_disp;
     drain(3000);
   endtask
 
+  // A class-0 queue of bank 0 gets one cell every two slots, so each of its
+  // grants is repeated in the next slot from stale tables and dropped, while
+  // a class-3 backlog of the bank takes the slots the drops give back. A
+  // class-0 cell in a free queue of the bank must not wait for the urgent rule.
+  task automatic test_class0_retry();
+    int pinned_q;
+    int free_q;
+    int bulk;
+    reset_dut();
+    pinned_q = uc(1, 0);
+    free_q = uc(3, 0);
+    bulk = uc(2, CLASSES - 1);
+    run(4);
+    for (int i = 0; i < QUEUE_LIMIT; i++) offer(0, bulk);
+    for (int i = 0; i < 200; i++) begin
+      if (i == 60) offer(0, free_q);
+      offer(0, pinned_q);
+      offer(0, bulk);
+    end
+    run(800);
+    check("class0_retry", grant_count[0][free_q] == 1 && max_wait[0][free_q] < dut.URGENT_SLOTS,
+          $sformatf("free class-0 cell waited %0d cycles beside a repeated class-0 queue",
+                    max_wait[0][free_q]));
+    drain(3000);
+  endtask
+
   task automatic test_hold();
     int q0;
     int q1;
@@ -808,7 +834,9 @@ module tb_flo_im_disp;
     offer(2, uc(6, 0));
     offer(2, uc(6, 0));
     run(30);
-    // a location with one credit and two cells
+    // a location with one credit and two cells, the cap changed away from
+    // the clock edge
+    @(negedge clk);
     cm_loc_cap = 0;
     svc_percent[0] = 30;
     svc_percent[1] = 30;
@@ -906,6 +934,7 @@ module tb_flo_im_disp;
       test_placement();
       test_hold();
       test_location_sum();
+      test_class0_retry();
       test_stalled_link();
       test_repeat_queue();
       test_correction_banks();
