@@ -221,6 +221,42 @@ module flo_im_disp_inv #(
     else $error("summed pools of OM %0d, mismatch map %h", o, ~$sampled(total_ok));
   end
 
+  // pool cells that the grants now in stage d will take, one charge per CM
+  int flight[MODULES][BANK_LOCS];
+  logic [CAP_W-1:0] sum_cap;
+
+  assign sum_cap = flo_im_disp.u_credit.loc_cap > loc_cap_max ? flo_im_disp.u_credit.loc_cap :
+      loc_cap_max;
+
+  always_comb begin
+    foreach (flight[o, l]) flight[o][l] = 0;
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      if (flo_im_disp.take_vld[a]) begin
+        automatic int q = flo_im_disp.take_queue[a*QUEUE_W+:QUEUE_W];
+        automatic int j = flo_im_disp.take_link[a*CM_W+:CM_W];
+        for (int o = 0; o < MODULES; o++) begin
+          automatic logic to_om = (q >= UC_QUEUES) ?
+              flo_im_disp.mc_omset[(a*CLASSES+q%CLASSES)*MODULES+o] :
+              (q / CLASSES) / MOD_PORTS == o;
+          if (to_om && location_cells[j][o][location_of(q, o)] > 0)
+            flight[o][location_of(q, o)]++;
+        end
+      end
+    end
+  end
+
+  // the summed pool of a location stays within CM_LOC_CAP with the grants in flight
+  for (genvar o = 0; o < MODULES; o++) begin : g_sum
+    logic [BANK_LOCS-1:0] sum_ok;
+    for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
+      assign sum_ok[l] = held_sum[o][l] + flight[o][l] <= sum_cap;
+    end
+
+    a_location_sum :
+    assert property (@(posedge clk) disable iff (rst) &sum_ok)
+    else $error("summed pools of OM %0d past the cap, map %h", o, ~$sampled(sum_ok));
+  end
+
 endmodule
 
 bind flo_im_disp flo_im_disp_inv #(

@@ -25,6 +25,7 @@ module flo_im_credit #(
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
     output reg  [                                  CENTERS*MODULES-1:0] light_reg,
+    output wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_two,
     output wire                                                         fatal
 );
 
@@ -291,6 +292,7 @@ module flo_im_credit #(
     end
   endgenerate
 
+  assign sum_two = total_room2;
   assign fatal = |fault || |load_fault;
 
   function automatic class_plus;

@@ -729,6 +729,42 @@ module tb_flo_im_disp;
     drain(3000);
   endtask
 
+  // The queues of one location in every bank, pinned to different CMs and
+  // backlogged, are offered in the same slots while the CMs keep their cells.
+  // The summed pool of the location must stop at the cap.
+  task automatic test_location_slot();
+    int q;
+    int loc;
+    int pool;
+    int spread;
+    int most;
+    bit [CENTERS-1:0] used;
+    reset_dut();
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 0;
+    run(4);
+    q = uc(2, 1);
+    loc = loc_index(2, 0, 1);
+    for (int a = 0; a < MOD_PORTS; a++) offer(a, q);
+    run(20);
+    for (int i = 0; i < QUEUE_LIMIT; i++) begin
+      for (int a = 0; a < MOD_PORTS; a++) offer(a, q);
+    end
+    most = 0;
+    for (int t = 0; t < 200; t++) begin
+      run(1);
+      pool = 0;
+      for (int j = 0; j < CENTERS; j++) if (occ[j][0][loc] > 1) pool += occ[j][0][loc] - 1;
+      if (pool > most) most = pool;
+    end
+    used = '0;
+    for (int a = 0; a < MOD_PORTS; a++) if (pinned[a][q] >= 0) used[pinned[a][q]] = 1'b1;
+    spread = $countones(used);
+    check("location_slot", most == cap_of(cm_loc_cap) && spread > 1, $sformatf(
+          "at most %0d pool cells summed over %0d CMs, cap %0d", most, spread, cap_of(cm_loc_cap)));
+    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 100;
+    drain(3000);
+  endtask
+
   // A class-0 queue of bank 0 gets one cell every two slots, so each of its
   // grants is repeated in the next slot from stale tables and dropped, while
   // a class-3 backlog of the bank takes the slots the drops give back. A
@@ -934,6 +970,7 @@ module tb_flo_im_disp;
       test_placement();
       test_hold();
       test_location_sum();
+      test_location_slot();
       test_class0_retry();
       test_stalled_link();
       test_repeat_queue();
