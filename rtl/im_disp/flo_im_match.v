@@ -314,40 +314,15 @@ module flo_im_match #(
     end
   end
 
-  // A bank that the first pass left free and that still has a kept class-0
-  // request on a free link offers only class 0 in the second pass, so that
-  // the bank of a dropped class-0 grant does not go to bulk traffic.
-  wire [MOD_PORTS-1:0] rows_after = rows_b | rows_back;
-  wire [CENTERS-1:0] cols_after = cols_b | cols_back;
-  wire [MOD_PORTS-1:0] retry_row;
-  wire [2*CELLS-1:0] bulk_next;
-  generate
-    for (i = 0; i < MOD_PORTS; i = i + 1) begin : g_retry
-      wire [CENTERS-1:0] kept = retry_grid[i*CENTERS+:CENTERS] | retry_grid[CELLS+i*CENTERS+:CENTERS];
-      assign retry_row[i] = rows_after[i] && |(kept & cols_after);
-      assign bulk_next[i*CENTERS+:CENTERS] = retry_row[i] ? retry_grid[i*CENTERS+:CENTERS] :
-          req_grid[LEVEL_PIN1*CELLS+i*CENTERS+:CENTERS];
-      assign bulk_next[CELLS+i*CENTERS+:CENTERS] = retry_row[i] ?
-          retry_grid[CELLS+i*CENTERS+:CENTERS] : req_grid[LEVEL_FREE1*CELLS+i*CENTERS+:CENTERS];
-    end
-  endgenerate
-
-  // retried banks, back from grid rows to banks
-  reg [MOD_PORTS-1:0] retry_bank;
-  integer rb;
-  integer ri;
-  always @* begin
-    retry_bank = {MOD_PORTS{1'b0}};
-    for (rb = 0; rb < MOD_PORTS; rb = rb + 1) begin
-      for (ri = 0; ri < MOD_PORTS; ri = ri + 1) begin
-        if (row_of[rb*MOD_PORTS+ri] && retry_row[ri]) retry_bank[rb] = 1'b1;
-      end
-    end
-  end
+  // Class-0 requests that the correction keeps join the pinned level of the
+  // second pass, and a bank granted there gives class 0 first. A bank whose
+  // class-0 grant was dropped then serves its other class-0 queues ahead of
+  // its bulk queues, with no logic added after the first pass.
+  wire [CELLS-1:0] pin1_next = req_grid[LEVEL_PIN1*CELLS+:CELLS] | retry_grid[0+:CELLS]
+      | retry_grid[CELLS+:CELLS];
 
   reg [CELLS-1:0] pin0_reg;
   reg [CELLS-1:0] free0_reg;
-  reg [MOD_PORTS-1:0] retry_reg;
   reg [MOD_PORTS-1:0] rows_reg;
   reg [CENTERS-1:0] cols_reg;
   reg [2*CELLS-1:0] bulk_reg;
@@ -365,8 +340,7 @@ module flo_im_match #(
       free0_reg <= free0_kept;
       rows_reg <= rows_b | rows_back;
       cols_reg <= cols_b | cols_back;
-      bulk_reg <= bulk_next;
-      retry_reg <= retry_bank;
+      bulk_reg <= {req_grid[LEVEL_FREE1*CELLS+:CELLS], pin1_next};
       pin_ok_reg <= pin_ok;
       free_ok_reg <= free_ok;
       urgent_reg <= urgent_on;
@@ -490,11 +464,23 @@ module flo_im_match #(
               vld  = 1'b1;
               link = k[CM_W-1:0];
               for (c = 0; c < CLASSES; c = c + 1) begin
-                if (!retry_reg[a] && (lv2 < LEVEL_PIN1) == (c == 0))
+                if ((lv2 < LEVEL_PIN1) == (c == 0))
                   urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
               end
+
+              // kept class 0 first in the pinned level of the second pass
+              if (lv2 == LEVEL_PIN1) begin
+                if (pin_ok_reg[(a*CLASSES)*CENTERS+k]) begin
+                  found = 1'b1;
+                  is_free = 1'b0;
+                end else if (free_take_reg[(a*CLASSES)*CENTERS+k]) begin
+                  found = 1'b1;
+                  is_free = 1'b1;
+                end
+              end
+
               for (c = 0; c < CLASSES; c = c + 1) begin
-                if (!found && (retry_reg[a] ? c == 0 : (lv2 < LEVEL_PIN1) == (c == 0))) begin
+                if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
                   if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
                     if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
                       found = 1'b1;
