@@ -75,6 +75,8 @@ module flo_im_disp #(
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
   wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_two;
+  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open;
+  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_after;
   wire queue_fatal;
   wire credit_fatal;
 
@@ -156,6 +158,8 @@ module flo_im_disp #(
       .load_zero   (load_zero),
       .light_reg   (light),
       .sum_two     (sum_two),
+      .sum_open    (sum_open),
+      .sum_after   (sum_after),
       .fatal       (credit_fatal)
   );
 
@@ -238,16 +242,21 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
-  // One bank is offered each unicast location per slot, and the offer moves
-  // on among the banks that have cells for it. The summed count does not yet
-  // hold the grants of the slot before, so a bank that takes over a location
-  // needs room for two cells in the sum. The same bank again is covered by
-  // the correction, because it can only repeat the same queue on the same link.
-  // The owner is chosen in the read cycle before stage a from the queues that
-  // hold or receive a cell, so that a cell at zero load loses no slot.
+  // A unicast location whose summed count has room for a grant from every
+  // bank in this slot and the one before is offered to every bank. Otherwise
+  // it is offered to one bank per slot, and the offer moves on among the
+  // banks that have cells for it. The summed count does not yet hold the
+  // grants of the slot before, so a bank that takes over a location needs
+  // room for two cells in the sum, and every bank's grant counts after a slot
+  // open to all. The same bank again is covered by the correction, because it
+  // can only repeat the same queue on the same link. The owner is chosen in
+  // the read cycle before stage a from the queues that hold or receive a
+  // cell, so that a cell at zero load loses no slot. Owners start spread over
+  // the banks, so that the banks never all wait for their turn together.
   localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
   reg [UC_QUEUES*IN_W-1:0] owner_reg;
   reg [UC_QUEUES-1:0] moved_reg;
+  reg [UC_QUEUES-1:0] open_reg;
   wire [MOD_PORTS*QUEUES-1:0] q_allow;
 
   genvar u;
@@ -257,7 +266,11 @@ module flo_im_disp #(
       localparam integer DEST = u / CLASSES;
       localparam integer LOC = (u / CLASSES) % MOD_PORTS * CLASSES + u % CLASSES;
       localparam integer ROOM = (DEST / MOD_PORTS) * BANK_LOCS + LOC;
+      localparam integer START_INT = u % MOD_PORTS;
+      localparam [IN_W-1:0] START = START_INT[IN_W-1:0];
       wire room_two = sum_two[ROOM];
+      wire open = open_reg[u] ? sum_open[ROOM] : sum_after[ROOM];
+      wire turn_ok = open_reg[u] ? sum_after[ROOM] : !moved_reg[u] || room_two;
       wire [MOD_PORTS-1:0] asking;
       /* verilator lint_off UNUSEDSIGNAL */
       // the owner moves by index, the one-hot grant is not needed
@@ -270,7 +283,7 @@ module flo_im_disp #(
 
       for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
         assign asking[a] = q_occupied[a*QUEUES+u] && !q_held[a*QUEUES+u];
-        assign q_allow[a*QUEUES+u] = owner == a && (!moved_reg[u] || room_two);
+        assign q_allow[a*QUEUES+u] = open || (owner == a && turn_ok);
       end
 
       flo_rr_pick #(
@@ -288,11 +301,15 @@ module flo_im_disp #(
 
       always @(posedge clk) begin
         if (rst) begin
-          owner_reg[u*IN_W+:IN_W] <= {IN_W{1'b0}};
+          owner_reg[u*IN_W+:IN_W] <= START;
           moved_reg[u] <= 1'b0;
-        end else if (load_b) begin
-          owner_reg[u*IN_W+:IN_W] <= rotate ? next_idx : owner;
-          moved_reg[u] <= rotate && next_idx != owner;
+          open_reg[u] <= 1'b0;
+        end else begin
+          if (load_b) begin
+            owner_reg[u*IN_W+:IN_W] <= rotate ? next_idx : owner;
+            moved_reg[u] <= rotate && next_idx != owner;
+          end
+          if (load_a) open_reg[u] <= open;
         end
       end
     end
