@@ -145,11 +145,12 @@
     real rate = 1.0;
     bit multicast = $test$plusargs("multicast");
     bit unicast = !$test$plusargs("no_unicast");
+    bit together = $test$plusargs("together");
     int first = MOD_PORTS;
     int beside;
     int group = 5;
     longint map = (64'h1 << first) | (64'h1 << (PORTS - MOD_PORTS));
-    real unicast_load = (multicast ? 0.8 : 0.96) / real'(MOD_PORTS);
+    real unicast_load = together ? 1.0 : (multicast ? 0.8 : 0.96) / real'(MOD_PORTS);
     real multicast_load = (unicast ? 0.16 : 0.96) / real'(MOD_PORTS);
     string what;
     void'($value$plusargs("pairs=%d", pairs));
@@ -161,11 +162,14 @@
     iso_clear();
     if (multicast) iso_group(group, map);
 
-    // feeds of every input of input module 0 that run on into the pause
+    // feeds of every input of input module 0 that run on into the pause, at
+    // line rate only briefly, so that the run without pause drains them
+    // before the flow beside starts
     for (int a = 0; a < MOD_PORTS; a++) begin
       if (unicast)
         for (int i = 0; i < pairs; i++)
-        iso_feed(FEED_PACED, a, first + i, cls, unicast_load, warm - 400, warm + 400);
+        iso_feed(FEED_PACED, a, first + i, cls, unicast_load, together ? warm - 100 : warm - 400,
+                 together ? warm + 20 : warm + 400);
       if (multicast)
         iso_feed(FEED_MULTICAST, a, group, cls, multicast_load, warm - 400, warm + 400);
     end
@@ -189,8 +193,8 @@
           map,
           MOD_PORTS - 1
       );
-    what =
-        $sformatf("pairs=%0d%s%s", pairs, unicast ? " unicast" : "", multicast ? " multicast" : "");
+    what = $sformatf("pairs=%0d%s%s%s", pairs, unicast ? " unicast" : "",
+                     multicast ? " multicast" : "", together ? " line_rate_feeds" : "");
     iso_compare(warm, beside_from, beside, cls, rate, what);
   endtask
 
