@@ -242,17 +242,11 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
-  // A unicast location whose summed count has room for a grant from every
-  // bank in this slot and the one before is offered to every bank. Otherwise
-  // it is offered to one bank per slot, and the offer moves on among the
-  // banks that have cells for it. The summed count does not yet hold the
-  // grants of the slot before, so a bank that takes over a location needs
-  // room for two cells in the sum, and every bank's grant counts after a slot
-  // open to all. The same bank again is covered by the correction, because it
-  // can only repeat the same queue on the same link. The owner is chosen in
-  // the read cycle before stage a from the queues that hold or receive a
-  // cell, so that a cell at zero load loses no slot. Owners start spread over
-  // the banks, so that the banks never all wait for their turn together.
+  // Offer of each unicast location to one bank per slot near its summed cap.
+  // Stage a sees the sum without the grants of this slot and the slot before,
+  // so a new owner needs room for two, or for n + 1 after a slot open to all.
+  // Owners start spread over the banks, because owners that move in step
+  // leave whole banks without an offer.
   localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
   reg [UC_QUEUES*IN_W-1:0] owner_reg;
   reg [UC_QUEUES-1:0] moved_reg;
