@@ -196,11 +196,13 @@ now in the design or the reason for none, and the test or run that covers it.
        class 1, so that the bank and link of a dropped class-0 grant go to
        class 0 first.
      - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
-       cell every two slots beside full class-3 load. It fails on the current
-       RTL (407 cycles, known issue). A build of the fix passed it at 41
-       cycles but lowered ``uniform.c222`` from 0.991 to 0.976 of offered
-       (0.99 required), so it was taken back together with its dispatcher
-       unit test of the case
+       cell every two slots beside full class-3 load, 29 cycles (407 before
+       the fix), and dispatcher unit test ``class0_retry`` at m = 4, 8 and
+       16, the case above with a class-3 backlog in bank 0. The kept
+       class-0 requests join the pinned level of the second pass, where a
+       bank gives its link to class 0 first. ``uniform.c222`` and
+       ``uniform.c444`` on long windows before and after the change are in
+       ``dv/tests/README.rst``
    * - S8
      - At default size, port 1 of IM 0 sends class 0 at line rate to port 8
        through CM 0, which keeps fewer than ten of its cells in flight there.
@@ -475,3 +477,30 @@ now in the design or the reason for none, and the test or run that covers it.
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
+   * - E4
+     - The four inputs of IM 0 send class 2 at line rate to port 4, whose
+       pair is then paused, and placement by load pins their four queues to
+       CMs 0 to 3. Stage A reads the summed count of the CM location
+       (IM 0, port 4, class 2) before the grants of the matching in stage C
+       and of its own slot are charged, and the correction compares only
+       grants to the same CM. With the sum one cell below ``CM_LOC_CAP``
+       every queue is granted in the same slot, and again in the next, so
+       the location takes up to n - 1 pool cells past the cap in one slot
+       and more over two. The flow beside the pair then finds less of the
+       class share in every CM than the cap leaves it.
+     - serious
+     - A unicast location whose sum has no room for a grant from every bank
+       in two slots is offered to one bank per slot, chosen round robin a
+       cycle ahead among the banks with cells for it, and stays with its bank
+       while its sum has no room for two cells. A bank that takes over a
+       location, or the multicast turn of a class, needs room for two cells
+       in the sum. A free queue hidden by the offer keeps counting toward its
+       starvation bound.
+     - dispatcher unit test ``location_slot`` at m = 4, 8 and 16: the
+       queues of one location in every bank, pinned to different CMs and
+       backlogged, stop at the cap. Top-level test
+       ``pause_parked.together`` at C(4,4,4), the case above beside a
+       line-rate flow to port 5 (0.000% change), and
+       ``pause_parked.together.c888`` in the long list, not run. The
+       assertion ``a_location_sum`` of ``flo_im_disp_inv`` checks the sum
+       with the grants in stage D in every top-level test

@@ -118,7 +118,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 35 cycles | 96 | `make test` (`class0_latency.short`) |
 | zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4) and at C(8,16,4) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
-| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 407 cycles | 96 | `make test` (`class0_free_queue`), listed below |
+| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 29 cycles | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
@@ -126,7 +126,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 74.9% with three and a multicast location, 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 0.000% with one pair fed at line rate from every input at once, 39.8% with three, 74.9% with three and a multicast location, 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2 and in class 3, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`), listed below |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
@@ -363,9 +363,8 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| Class-0 grants the correction drops can hold a bank | The class-0 pass runs before the correction, so a queue with one cell is granted again in the next slot and the grant is dropped, while a free class-0 cell of that bank waits. The review's worked case (S7 of `doc/design_review.rst`) waits about 153 cycles against the 96-cycle bound, and at the top level (`class0_free_queue`, class 0 at one cell every two slots from one input beside full class-3 load) a class-0 cell took 407 cycles. The fix, offering the kept class-0 requests to the second pass ahead of class 1, was built on the dispatcher with the spread rule. It brought `class0_free_queue` to 41 cycles and kept `uniform` (0.996), `uniform.lag0` (0.991), `uniform.c242`, `fence`, the latency, flow, hot-spot and unbalanced tests and the dispatcher unit tests passing, but lowered `uniform.c222` from 0.991 to 0.976 (0.99 required), as it had before the spread rule, which leaves m = 2 unchanged. A passing test would have failed, so the fix was taken back. |
 | A multicast burst slows a unicast flow of the same input beside paused pairs | Without pause, the multicast burst of port 0 in `pause_in_turn.multicast` slows the flow of 0.5 from port 0 to 914 of 1,000 cells, so the pause changes it by 9.4%. The figure stayed the same when multicast of one port went from half to full line rate, and the cause is not yet found. |
-| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it meets the clock at m = 8 with 43 ps to spare (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.1 GB), where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
+| `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it meets the clock at m = 8 with 43 ps to spare (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.1 GB), where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. The class-0 retry, which adds the kept class-0 requests to the pinned level of the second pass and a class-0 term to the choice of the granted queue in stage C, on the worst path above, and the offer of each unicast location to one bank, a register and a compare of the summed count read by stage A, have not been synthesized either. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
