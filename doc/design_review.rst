@@ -196,9 +196,11 @@ now in the design or the reason for none, and the test or run that covers it.
        class 1, so that the bank and link of a dropped class-0 grant go to
        class 0 first.
      - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
-       cell every two slots beside full class-3 load, 29 cycles (407 before
-       the fix), and dispatcher unit test ``class0_retry`` at m = 4, 8 and
-       16, the case above with a class-3 backlog in bank 0. The kept
+       cell every two slots beside full class-3 load, 37 cycles (407 before
+       the fix). The dispatcher unit test ``class0_retry`` at m = 4, 8 and
+       16 was meant as the case above with a class-3 backlog in bank 0, but
+       it also passes on the RTL before the fix (5 cycles), so it does not
+       reproduce the case. The kept
        class-0 requests join the pinned level of the second pass, where a
        bank gives its link to class 0 first. ``uniform.c222`` and
        ``uniform.c444`` on long windows before and after the change are in
@@ -498,7 +500,8 @@ now in the design or the reason for none, and the test or run that covers it.
        starvation bound.
      - dispatcher unit test ``location_slot`` at m = 4, 8 and 16: the
        queues of one location in every bank, pinned to different CMs and
-       backlogged, stop at the cap. Top-level test
+       backlogged, stop at the cap (12 pool cells against 9 at m = 4 on the
+       RTL before the fix, where ``a_location_sum`` fails). Top-level test
        ``pause_parked.together`` at C(4,4,4), the case above beside a
        line-rate flow to port 5 (0.000% change), and
        ``pause_parked.together.c888`` in the long list, not run. The

@@ -116,9 +116,9 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
-| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 35 cycles | 96 | `make test` (`class0_latency.short`) |
+| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 31 cycles | 96 | `make test` (`class0_latency.short`) |
 | zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4) and at C(8,16,4) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
-| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 29 cycles | 96 | `make test` (`class0_free_queue`) |
+| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 37 cycles | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
@@ -126,7 +126,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.67% worst flow change | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 0.000% with one pair fed at line rate from every input at once, 39.8% with three, 74.9% with three and a multicast location, 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 0.000% with one pair fed at line rate from every input at once, 24.8% with three (39.8% before the summed cap held within a slot), 64.1% with three and a multicast location (74.9%), 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2 and in class 3, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`), listed below |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
