@@ -160,6 +160,7 @@ module flo_im_match #(
   // requests per level in link space, class 0 before its correction
   wire [LEVELS*CELLS-1:0] req_link;
   wire [2*CELLS-1:0] ok_link;
+  wire [2*CELLS-1:0] retry_link;
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_level
       reg [CENTERS-1:0] pin1;
@@ -199,8 +200,12 @@ module flo_im_match #(
       assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ?
           urg_free1 & ~claim1 : free1 & ~claim1;
 
+      // class-0 requests the correction keeps, offered again in the second pass
+      assign retry_link[a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} : pin0;
+      assign retry_link[CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
+
       // free grants of the second pass go to the urgent queue of the bank
-      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free_ok[(a*CLASSES)*CENTERS+:CENTERS];
+      assign free_take[(a*CLASSES)*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       for (p = 1; p < CLASSES; p = p + 1) begin : g_take
         localparam integer AP = a * CLASSES + p;
         assign free_take[AP*CENTERS+:CENTERS] = urgent_bank1 ? urgent_free[AP*CENTERS+:CENTERS] :
@@ -225,11 +230,12 @@ module flo_im_match #(
     end
   endgenerate
 
-  localparam VECTORS = LEVELS + 2;
-  wire [VECTORS*CELLS-1:0] link_space = {ok_link, req_link};
+  localparam VECTORS = LEVELS + 4;
+  wire [VECTORS*CELLS-1:0] link_space = {retry_link, ok_link, req_link};
   wire [VECTORS*CELLS-1:0] grid_space;
   wire [LEVELS*CELLS-1:0] req_grid = grid_space[0+:LEVELS*CELLS];
   wire [2*CELLS-1:0] ok_grid = grid_space[LEVELS*CELLS+:2*CELLS];
+  wire [2*CELLS-1:0] retry_grid = grid_space[(LEVELS+2)*CELLS+:2*CELLS];
   generate
     genvar lv;
     for (lv = 0; lv < VECTORS; lv = lv + 1) begin : g_grid
@@ -308,6 +314,13 @@ module flo_im_match #(
     end
   end
 
+  // Class-0 requests that the correction keeps join the pinned level of the
+  // second pass, and a bank granted there gives class 0 first. A bank whose
+  // class-0 grant was dropped then serves its other class-0 queues ahead of
+  // its bulk queues, with no logic added after the first pass.
+  wire [CELLS-1:0] pin1_next = req_grid[LEVEL_PIN1*CELLS+:CELLS] | retry_grid[0+:CELLS]
+      | retry_grid[CELLS+:CELLS];
+
   reg [CELLS-1:0] pin0_reg;
   reg [CELLS-1:0] free0_reg;
   reg [MOD_PORTS-1:0] rows_reg;
@@ -327,7 +340,7 @@ module flo_im_match #(
       free0_reg <= free0_kept;
       rows_reg <= rows_b | rows_back;
       cols_reg <= cols_b | cols_back;
-      bulk_reg <= req_grid[LEVEL_PIN1*CELLS+:2*CELLS];
+      bulk_reg <= {req_grid[LEVEL_FREE1*CELLS+:CELLS], pin1_next};
       pin_ok_reg <= pin_ok;
       free_ok_reg <= free_ok;
       urgent_reg <= urgent_on;
@@ -454,6 +467,18 @@ module flo_im_match #(
                 if ((lv2 < LEVEL_PIN1) == (c == 0))
                   urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
               end
+
+              // kept class 0 first in the pinned level of the second pass
+              if (lv2 == LEVEL_PIN1) begin
+                if (pin_ok_reg[(a*CLASSES)*CENTERS+k]) begin
+                  found = 1'b1;
+                  is_free = 1'b0;
+                end else if (free_take_reg[(a*CLASSES)*CENTERS+k]) begin
+                  found = 1'b1;
+                  is_free = 1'b1;
+                end
+              end
+
               for (c = 0; c < CLASSES; c = c + 1) begin
                 if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
                   if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
