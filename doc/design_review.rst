@@ -366,7 +366,8 @@ now in the design or the reason for none, and the test or run that covers it.
        against 1.001 without pause and 0.153 with the per-bank cap before
        the change. With two pairs it delivered 1.000. Top-level tests
        ``pause_parked.three`` (39.8% change) and, with a parked multicast
-       location as in D3, ``pause_parked.multicast`` (74.9%, 42.7% while
+       location as in D3, ``pause_parked.multicast`` (71.5%, 74.9% before
+       the placement rule of S16 and 42.7% while
        S9 held multicast to half of line rate) fail on the current RTL and
        are listed
    * - S15
@@ -400,16 +401,22 @@ now in the design or the reason for none, and the test or run that covers it.
        that wanted them was granted another link. Throughput was 0.960 and
        no flow reached 0.99 of line rate.
      - serious
-     - None yet. Offering a free queue only to the links with credit that no
-       non-free queue of another bank of its IM is pinned to, when there is
-       one, lifted the case to 0.9997 but lowered ``uniform.c222`` from
-       0.991 to 0.980, because a free queue with one link to ask for leaves
-       more slots unmatched. The rule for the rewritten dispatcher must keep
-       the banks apart without taking links away from the free request.
-     - top-level tests ``unbalanced.w100.c444`` and ``uniform.c222`` with
-       the slot monitor (``dv/tests/README.rst``, Slot causes), and the
-       dispatcher unit tests ``placement_by_load``, ``location_sum`` and
-       ``free_beside_pinned``
+     - A free queue is offered the links with credit that only its own
+       bank's pinned queues use, then those that no bank uses, and every
+       link with credit only when each is used by another bank. The spread
+       over crosspoint banks applies within those links. The links of each
+       bank are registered a cycle ahead of stage A. An earlier build that
+       offered only the links of no other bank, before the spread rule, was
+       taken back because ``uniform.c222`` fell from 0.991 to 0.980 over
+       4,000 cycles on one seed. Over 20,000 cycles on three seeds the rule
+       built now raises the worst seed of ``uniform.c222`` from 0.9884 to
+       0.9964, and no flow at w = 1 is placed on another bank's link.
+     - top-level tests ``unbalanced.w100.c444.long``,
+       ``unbalanced.w100.c454`` and ``unbalanced.w100.c484`` with the slot
+       monitor (``dv/tests/README.rst``, Slot causes), and the dispatcher
+       unit tests ``placement_own_link``, ``placement_by_load``,
+       ``location_sum`` and ``free_beside_pinned``. The full-size
+       ``unbalanced.w100`` has not been run on the rule
    * - D1
      - With ``AUTO_FENCE`` clear, a control double error on the link from
        IM 0 to CM 3 drops a cell of location L, and IM 0 keeps its charge.
@@ -475,3 +482,20 @@ now in the design or the reason for none, and the test or run that covers it.
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
+   * - E3
+     - With four classes at imbalance factor 1 a bank keeps four backlogged
+       queues to one OM. Placed on one link, they meet a hold condition that
+       counts queues whenever another link idles, which is always at m > n
+       and in the idle slots at m = n. They are held, drain and are placed
+       back on the same link, again and again.
+     - serious
+     - The hold of a shared link counts the banks whose pinned queues ask
+       for it, not the queues, so queues of one bank on one link never set
+       it off. The RTL counted banks already, and the design manual now
+       states the rule.
+     - dispatcher unit test ``hold_own_bank`` (the four class queues of bank
+       0 on CM 0 while every other link idles, no hold and at least 295
+       grants in 300 slots), and top-level tests at w = 1 with four classes
+       at m = n, n + 1 and 2n (``unbalanced.w100.c444.long``,
+       ``unbalanced.w100.c454``, ``unbalanced.w100.c484``), every flow at
+       0.99 of line rate or more
