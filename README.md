@@ -136,7 +136,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.968, 0.970, 0.956, 0.965, 1.000 | 0.92 | `make test` (`unbalanced.*.c444`) |
 | unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.935, 0.921 before free queues were kept off other banks' links, 0.896 before the spread rule | 0.92 | `make test` (`unbalanced.w50.c444c2`) |
 | unbalanced traffic, C(4,5,4) and C(4,8,4), w = 1, 2,000 cycles | 1.000, slowest flow 1.000 at both | 0.92, flow 0.99 | `make test` (`unbalanced.w100.c454`, `unbalanced.w100.c484`) |
-| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 1.000, slowest flow at w = 1 1.000 (seed 201) | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
+| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 1.000, slowest flow at w = 1 1.000 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`) |
