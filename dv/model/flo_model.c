@@ -105,7 +105,13 @@ enum {
     COUNT_DELIVERED_MC_PAIR,
     COUNT_OFFERED_MC_PAIR,
     COUNT_MC_COPIES,
-    COUNT_OWED_PAIR
+    COUNT_OWED_PAIR,
+    COUNT_FLOW_DELIVERED,
+    COUNT_FLOW_BASELINE,
+    COUNT_FLOW_UPSTREAM,
+    COUNT_FLOW_INSIDE,
+    COUNT_BASELINE_PAIR,
+    COUNT_PAUSE_SEEN
 };
 
 typedef struct {
@@ -1483,6 +1489,15 @@ long long flo_model_count(int what, int index)
                      m.mcflow[flow_index(s, index / m.classes, index % m.classes)].count;
         return total;
     }
+    case COUNT_FLOW_DELIVERED: return flows.delivered[index];
+    case COUNT_FLOW_BASELINE: return flows.valid ? flows.baseline[index] : 0;
+    case COUNT_FLOW_UPSTREAM: {
+        int src = index / (m.ports * m.classes);
+        return m.port[src].voq[index % (m.ports * m.classes)].count;
+    }
+    case COUNT_FLOW_INSIDE: return m.flow[index].count;
+    case COUNT_BASELINE_PAIR: return m.baseline_valid ? m.baseline_pair[index] : 0;
+    case COUNT_PAUSE_SEEN: return m.pause_seen[index];
     default: return 0;
     }
 }

@@ -39,7 +39,13 @@ package flo_tb_pkg;
     COUNT_DELIVERED_MC_PAIR,
     COUNT_OFFERED_MC_PAIR,
     COUNT_MC_COPIES,
-    COUNT_OWED_PAIR
+    COUNT_OWED_PAIR,
+    COUNT_FLOW_DELIVERED,
+    COUNT_FLOW_BASELINE,
+    COUNT_FLOW_UPSTREAM,
+    COUNT_FLOW_INSIDE,
+    COUNT_BASELINE_PAIR,
+    COUNT_PAUSE_SEEN
   } count_e;
 
   // cell kinds, in the order of the C model

@@ -16,5 +16,6 @@ dv/bind/flo_im_store_inv.sv
 dv/bind/flo_om_bank_inv.sv
 dv/bind/flo_egress_inv.sv
 dv/bind/flo_slot_mon.sv
+dv/bind/flo_pause_mon.sv
 dv/bind/flo_im_drop_chk.sv
 dv/bind/flo_cm_drop_chk.sv
