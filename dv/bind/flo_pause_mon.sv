@@ -80,6 +80,7 @@ module flo_pause_mon
   int im_count[PORTS][QUEUES];
   int im_class_used[PORTS][CLASSES];
   bit im_moving[PORTS][QUEUES];
+  int last_release[PORTS][QUEUES];
   logic [MOD_PORTS*QUEUES-1:0] q_nonempty[MODULES];
   logic [MOD_PORTS*QUEUES-1:0] q_free[MODULES];
   logic [MOD_PORTS*QUEUES*CENTERS-1:0] q_pin[MODULES];
@@ -105,13 +106,19 @@ module flo_pause_mon
           if (sample_now) begin
             for (int q = 0; q < QUEUES; q++) begin
               im_count[b*MOD_PORTS+a][q] <= flo_top.g_im[b].u_im_buf.g_bank[a].adm.count_reg[q];
-              im_moving[b*MOD_PORTS+a][q] <= flo_top.g_im[b].u_im_buf.g_bank[a].adm.moved_reg[q]
-                  || flo_top.g_im[b].u_im_buf.g_bank[a].adm.moved_last_reg[q];
+              im_moving[b*MOD_PORTS+a][q] <= now - last_release[b*MOD_PORTS+a][q] < 32;
             end
             for (int p = 0; p < CLASSES; p++)
               im_class_used[b*MOD_PORTS+a][p] <=
                   flo_top.g_im[b].u_im_buf.g_bank[a].adm.class_used_reg[p];
           end
+        end
+
+        // a location that released nothing for 32 cycles counts as parked
+        always @(posedge clk) begin
+          if (rst) for (int q = 0; q < QUEUES; q++) last_release[b*MOD_PORTS+a][q] <= -64;
+          else if (flo_top.g_im[b].u_im_buf.rel_vld[a])
+            last_release[b*MOD_PORTS+a][flo_top.g_im[b].u_im_buf.rel_queue[a*QUEUE_W+:QUEUE_W]] <= now;
         end
       end
 
