@@ -231,6 +231,43 @@
                 "pairs=%0d%s", pairs, multicast ? " multicast" : ""));
   endtask
 
+  // one input fills eight paused pairs and a multicast location with a paused member, one burst
+  // at line rate each, so all nine park at their cap in its bank, then a line-rate flow of that
+  // input and class starts to an unpaused port
+  task automatic test_im_cap_pause();
+    int warm = 1000;
+    int burst = 120;
+    int settle = 200;
+    int pairs = 8;
+    int cls = 2;
+    int first = MOD_PORTS;
+    int member;
+    int beside;
+    int beside_from;
+    int group = 6;
+    longint map;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    if (pairs > PORTS - MOD_PORTS - 3) pairs = PORTS - MOD_PORTS - 3;
+    member = first + pairs;
+    beside = member + 2;
+    map = (64'h1 << member) | (64'h1 << (member + 1));
+    beside_from = (pairs + 1) * burst + settle;
+    iso_clear();
+    iso_group(group, map);
+    for (int i = 0; i < pairs; i++) begin
+      iso_pause(first + i, cls, 0);
+      iso_feed(FEED_PACED, 0, first + i, cls, 1.0, warm + i * burst, warm + (i + 1) * burst);
+    end
+    iso_pause(member, cls, 0);
+    iso_feed(FEED_MULTICAST, 0, group, cls, 1.0, warm + pairs * burst, warm + (pairs + 1) * burst);
+    iso_feed(FEED_PACED, 0, beside, cls, 1.0, warm + beside_from, -1);
+    $display(
+        "%s: port 0 bursts into paused ports %0d to %0d class %0d for %0d cycles each, then into group %0d (ports 0x%0h), then a line-rate flow to port %0d",
+        test_name, first, first + pairs - 1, cls, burst, group, map, beside);
+    iso_compare(warm, beside_from, beside, cls, 1.0, $sformatf("pairs=%0d multicast", pairs));
+  endtask
+
   // multicast and unicast cells of input module 0 into each center module, by run
   longint spread_cells[2][2][CENTERS];
   int spread_run = -1;
@@ -509,6 +546,7 @@
       "pause_parked": test_pause_parked();
       "pause_in_turn": test_pause_in_turn();
       "pause_spread": test_pause_spread();
+      "im_cap_pause": test_im_cap_pause();
       "hot_spot": test_hot_spot();
       "om_fan_in": test_om_fan_in();
       "class0_free_queue": test_class0_free_queue();
