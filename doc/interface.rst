@@ -206,6 +206,76 @@ already offered, until it returns to 0. A cell whose first beat was offered
 is always finished. Other classes of the port and every other port are not
 affected by a pause. Pause and flush together: flush wins.
 
+Pause isolation
+~~~~~~~~~~~~~~~
+
+A flow is the traffic of one (source port, destination port, class). A flow
+that reaches no paused pair keeps its throughput within 1% of its throughput
+without the pause, under the placement rules below. Throughput is the number
+of the flow's cells delivered in a window of the pause, compared with a run
+that offers the same cells in the same cycles without the pause.
+
+Both runs offer the same cells, so the difference of a flow's delivered cells
+is exactly the difference of its cells still owed at the end of the window
+(upstream or inside the block). A flow that keeps its rate still shows the
+change of its latency over its last cells in this figure. The window must
+therefore let each compared flow deliver at least 100 cells for every cell by
+which its cells owed at the end can differ between the runs, or the 1% cannot
+be resolved. In the random placement at C(4,4,4) (flows of 0.15 of line rate,
+load 0.6 per port, 16,000 cycles) the most changed flows owed 2 to 5 cells
+fewer at the end with the pause than without it, and delivered exactly that
+many more, 0.42% at most on about 1,200 cells. With load 0.6 spread over every
+pair in three classes and a window of 3,000 cycles, a pair of 294 cells
+delivered 4 cells more with the pause and owed 4 fewer at the end, which is
+1.36% and below the resolution of that window.
+
+In the input module, every location of input g in class p draws on the class
+share of bank g, 64 pool cells by default. A location that released no cell
+for 16 to 32 cycles may hold at most ``IM_PARK_CAP`` (6) pool cells. Up to
+``PAUSE_PAIRS`` (8) pairs can be paused, so eight parked unicast locations and
+one parked multicast location of a class hold at most 54 pool cells. The 10
+left cover the availability loop of a moving location of the class at line
+rate at the default ``UPSTREAM_LAG``. This holds when each parked location was
+fed below line rate in the 32 cycles before it stopped releasing. A location
+fed at line rate until the CM and OM locations of its pair are full keeps up
+to ``LOC_CAP`` (16) pool cells, and four such locations close the class share
+of their input.
+
+In the center stage, the flows from IM b to OM o in class p form a row. The
+row has one crosspoint bank (j, b, o) in each of the m center modules, each
+with a class share of 9 pool cells, one IM-CM-IM loop at the 18-cycle budget.
+A flow's queue uses one bank of the row at a time. A parked location of the
+row holds at most ``CM_LOC_CAP`` (9) pool cells summed over the m banks, so k
+parked locations of the row (its multicast location included) hold at most 9k
+of the 9m pool cells, and the bank they use least keeps at least
+9 - floor(9k/m) free, less what moving flows of the row take there. A flow of
+the row keeps its rate when that free count, plus its reserved cell, covers
+its cells per loop, which is 9 times its share of line rate, and its queue is
+placed on that bank. At the default m = 8:
+
+======================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+Parked locations k      0           1           2           3           4           5           6           7           8 or 9
+======================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+Free pool cells, least  9           8           7           6           5           4           3           2           0
+Rate carried            1.00        1.00        0.89        0.78        0.67        0.56        0.44        0.33        0.11
+======================  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+
+The rate is that of the 18-cycle budget, ``(1 + free) / 9`` of line rate. The
+IM-CM-IM loop was measured at 14 cycles, where a line-rate flow needs only the
+reserved cell and 6 pool cells, so up to three parked locations leave it line
+rate in that bank. Parked pairs of other rows, and of other classes, take
+nothing from the row. An OM bank holds the locations of one port, so parked
+locations never share an OM class share with an unpaused flow.
+
+A full loop is left in some bank of the row, however the parked cells are
+spread, only when the class share is at least
+``CM_LOC_CAP + floor(k * CM_LOC_CAP / m)``. With all ``PAUSE_PAIRS`` of one row paused and its
+multicast location parked (k = 9), that is 19 cells, against 9. Each cell of
+CM class share costs c cells in each of the r*r crosspoint banks of each of
+the m center modules, 2,048 cells (256 KiB of cell data) at default size, so a
+share of 19 would add 20,480 cells, 2.5 MiB of cell data, to the 86,272 cells
+of the fabric.
+
 A poisoned cell (an uncorrectable error was found in its data) is never sent.
 The egress discards it when it would be served and counts it in
 ``DROP_POISON``. Its credit returns as for a cell sent.
