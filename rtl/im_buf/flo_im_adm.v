@@ -34,8 +34,11 @@ module flo_im_adm (
   localparam [CAP_W-1:0] SHARE_CAP = SHARE_INT[CAP_W-1:0];
   localparam [POOL_W-1:0] POOL_FULL = POOL_INT[POOL_W-1:0];
   localparam [WIDE_W-1:0] MARGIN = AVAIL_MARGIN[WIDE_W-1:0];
-  localparam integer FIXED_INT = IM_CLASS_SHARE / (PAUSE_PAIRS + 2);
-  localparam [CAP_W-1:0] FIXED_CAP = FIXED_INT[CAP_W-1:0];
+  localparam integer PARK_INT = IM_PARK_CAP;
+  localparam [WIDE_W-1:0] PARK_CAP = PARK_INT[WIDE_W-1:0];
+  localparam EPOCH_W = $clog2(IM_MOVE_EPOCH);
+  localparam integer EPOCH_LAST_INT = IM_MOVE_EPOCH - 1;
+  localparam [EPOCH_W-1:0] EPOCH_LAST = EPOCH_LAST_INT[EPOCH_W-1:0];
 
   input clk;
   input rst;
@@ -62,6 +65,9 @@ module flo_im_adm (
   reg                range_err_reg;
   reg  [ QUEUES-1:0] avail_reg;
   reg  [CLASSES-1:0] avail_pool_reg;
+  reg  [ QUEUES-1:0] moved_reg;
+  reg  [ QUEUES-1:0] moved_last_reg;
+  reg  [EPOCH_W-1:0] epoch_reg;
 
   wire [  CAP_W-1:0] class_cap_eff  [0:CLASSES-1];
   wire [  CAP_W-1:0] loc_cap_eff;
@@ -77,13 +83,14 @@ module flo_im_adm (
   wire               same_queue;
   wire               pool_charge;
   wire               pool_release;
+  wire               epoch_end;
+  wire               adm_moved;
 
   genvar q;
   genvar p;
 
-  // The location cap is also held to IM_LOC_CAP, so nine parked locations of
-  // one class leave a moving one its loop in the class share.
-  assign loc_cap_eff = (loc_cap < FIXED_CAP) ? loc_cap : FIXED_CAP;
+  // caps limited to the class share
+  assign loc_cap_eff = (loc_cap < SHARE_CAP) ? loc_cap : SHARE_CAP;
 
   generate
     for (p = 0; p < CLASSES; p = p + 1) begin : g_class_cap
@@ -98,8 +105,11 @@ module flo_im_adm (
   assign rel_count = count_reg[rel_queue];
   assign rel_class = QUEUE_CLASS[rel_queue*CTL_CLASS_W+:CLASS_W];
 
+  assign adm_moved = moved_reg[adm_queue] || moved_last_reg[adm_queue];
+
   assign room = (adm_count == {COUNT_W{1'b0}})
       || (({{(WIDE_W - COUNT_W) {1'b0}}, adm_count} <= {2'b00, loc_cap_eff})
+      && (adm_moved || ({{(WIDE_W - COUNT_W) {1'b0}}, adm_count} <= PARK_CAP))
       && (pool_used_reg < POOL_FULL)
       && ({{(WIDE_W - SHARE_W) {1'b0}}, class_used_reg[adm_class]}
           < {2'b00, class_cap_eff[adm_class]}));
@@ -143,6 +153,25 @@ module flo_im_adm (
     end
   end
 
+  // A location that released no cell in this epoch or the last is held to
+  // IM_PARK_CAP pool cells. Admission also honours the last epoch, so a bit
+  // given just before an epoch ends still finds its room.
+  assign epoch_end = (epoch_reg == EPOCH_LAST);
+
+  always @(posedge clk) begin
+    if (rst) begin
+      epoch_reg <= {EPOCH_W{1'b0}};
+      moved_reg <= {QUEUES{1'b0}};
+      moved_last_reg <= {QUEUES{1'b0}};
+    end else begin
+      epoch_reg <= epoch_end ? {EPOCH_W{1'b0}} : epoch_reg + 1'b1;
+      for (i = 0; i < QUEUES; i = i + 1) begin
+        moved_reg[i] <= (rel_vld && (rel_queue == i[QUEUE_W-1:0])) || (moved_reg[i] && !epoch_end);
+        if (epoch_end) moved_last_reg[i] <= moved_reg[i];
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       for (i = 0; i < QUEUES; i = i + 1) begin
@@ -179,7 +208,8 @@ module flo_im_adm (
       localparam integer CLASS_INT = q % CLASSES;
       wire [WIDE_W-1:0] count_ahead = {{(WIDE_W - COUNT_W) {1'b0}}, count_reg[q]} + MARGIN;
       assign loc_ok[q] = (count_reg[q] == {COUNT_W{1'b0}})
-          || ((count_ahead <= ({2'b00, loc_cap_eff} + 1'b1)) && pool_ok[CLASS_INT]);
+          || ((count_ahead <= ({2'b00, loc_cap_eff} + 1'b1))
+          && (moved_reg[q] || (count_ahead <= PARK_CAP + 1'b1)) && pool_ok[CLASS_INT]);
     end
   endgenerate
 
