@@ -30,7 +30,7 @@ module flo_pause_mon
     IM_LINK,
     OM_BANK,
     CM_LINK,
-    EGRESS,
+    OM_OR_EGRESS,
     CAUSES
   } cause_t;
 
@@ -57,10 +57,11 @@ module flo_pause_mon
   initial begin
     test_name = "";
     void'($value$plusargs("test=%s", test_name));
-    enabled = !$test$plusargs("no_pause_mon") && ($test$plusargs("pause_mon") || test_name == "pause_flows"
+    enabled = $test$plusargs("pause_mon") || test_name == "pause_flows"
         || test_name == "pause_isolation" || test_name == "pause_parked"
         || test_name == "pause_in_turn" || test_name == "pause_spread"
-        || test_name == "im_cap_pause");
+        || test_name == "im_cap_pause";
+    if ($test$plusargs("no_pause_mon")) enabled = 1'b0;
     run = 0;
   end
 
@@ -362,7 +363,7 @@ module flo_pause_mon
       end
 
       // what is left is in the OM or at the egress
-      if (stored > im_count[s][d*CLASSES+p] + in_cm) waits[r][f][EGRESS]++;
+      if (stored > im_count[s][d*CLASSES+p] + in_cm) waits[r][f][OM_OR_EGRESS]++;
     end
   endfunction
 
