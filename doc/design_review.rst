@@ -475,3 +475,24 @@ now in the design or the reason for none, and the test or run that covers it.
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
+   * - E5
+     - The fixed IM cap of 7 of S13 does not fit a 64-cell class share.
+       Nine parked locations at 7 take 63 pool cells and leave a moving
+       location of the class one, about 25% of line rate at
+       ``UPSTREAM_LAG`` 4.
+     - minor
+     - A fixed cap could replace the park cap only at 6 or less, and only if
+       ``single_flow`` at lag 4 still reaches line rate with it. A fixed
+       ``IM_LOC_CAP`` of 6 in place of the park cap was built and met the
+       case (0.000% change), where the park cap fails it (85.7%, the parked
+       locations hold all 64 pool cells). It also passed ``single_flow`` at
+       lags 0 and 2, ``pool_cap_pause`` at lags 0, 2 and 4 (1.0041 to
+       1.0049 of offered), ``pause_in_turn`` and ``pause_in_turn.class3``
+       (0.000%), and gave 9.409% on ``pause_in_turn.multicast`` as the park
+       cap does. ``uniform.c222`` over 12,000 cycles after 3,000 of warm-up
+       on seeds 301 to 303 delivered 0.9865, 0.9936 and 0.9852 of offered,
+       against 0.9826, 0.9901 and 0.9878 with the park cap. It ran ``single_flow.lag4`` at 0.635 of line rate, so it was taken
+       back and the park cap stays. The pause acceptance at C(8,8,8) was not
+       run on it. The case needs an IM class share of 72 cells with a cap of
+       7, or ``UPSTREAM_LAG`` narrowed to 0 to 2 with a cap of 6.
+     - top-level test ``im_cap_pause`` at C(4,4,4), listed as failing
