@@ -227,7 +227,8 @@ fewer at the end with the pause than without it, and delivered exactly that
 many more, 0.42% at most on about 1,200 cells. With load 0.6 spread over every
 pair in three classes and a window of 3,000 cycles, a pair of 294 cells
 delivered 4 cells more with the pause and owed 4 fewer at the end, which is
-1.36% and below the resolution of that window.
+1.36% and below the resolution of that window. Over 9,000 cycles on the same
+seed no pair changed by more than 2 cells of 904, or 0.22%.
 
 In the input module, every location of input g in class p draws on the class
 share of bank g, 64 pool cells by default. A location that released no cell

@@ -126,6 +126,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
 | pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.420% worst flow change, 5 cells more with the pause and 5 fewer owed at the window end | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.361% worst pair change, 4 cells more with the pause and 4 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
+| pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.221% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 39.8% with three, 74.9% with three and a multicast location, 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2 and in class 3, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`), listed below |
