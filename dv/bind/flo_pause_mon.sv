@@ -157,7 +157,8 @@ module flo_pause_mon
       // too many to copy. No fence runs in these tests, so no resync.
       always @(posedge clk) begin
         if (rst) begin
-          foreach (cm_used[b, k, m, x]) cm_used[b][k][m][x] = 0;
+          for (int k = 0; k < CENTERS; k++)
+            for (int m = 0; m < MODULES; m++) for (int x = 0; x < LOCS; x++) cm_used[b][k][m][x] = 0;
         end else begin
           for (int k = 0; k < CENTERS; k++) begin
             for (int m = 0; m < MODULES; m++) begin
