@@ -217,15 +217,16 @@ that offers the same cells in the same cycles without the pause.
 
 Both runs offer the same cells, so the difference of a flow's delivered cells
 is exactly the difference of its cells still owed at the end of the window
-(upstream or inside the block). A flow that keeps its rate still shows the
-change of its latency over its last cells in this figure. The window must
-therefore let each compared flow deliver at least 100 cells for every cell by
-which its cells owed at the end can differ between the runs, or the 1% cannot
-be resolved. In the random placement at C(4,4,4) (flows of 0.15 of line rate,
-load 0.6 per port, 16,000 cycles) the most changed flows owed 2 to 5 cells
-fewer at the end with the pause than without it, and delivered exactly that
-many more, 0.42% at most on about 1,200 cells. With load 0.6 spread over every
-pair in three classes and a window of 3,000 cycles, a pair of 294 cells
+(upstream or inside the block). A flow that loses rate builds a backlog that
+grows through the window. A flow that keeps its rate owes only the cells of
+its latency at the end, and that number still differs from run to run. The
+window must therefore let each compared flow deliver at least 100 cells for
+every cell by which its cells owed at the end can differ between the runs, or
+the 1% cannot be resolved. In the random placement at C(4,4,4) (flows of 0.15
+of line rate, load 0.6 per port, 16,000 cycles, seeds 141 and 142) the most
+changed flows owed at most 9 cells at the end in either run and changed by 1
+to 5 cells, 0.42% at most on about 1,200 cells. With load 0.6 spread over
+every pair in three classes and a window of 3,000 cycles, a pair of 294 cells
 delivered 4 cells more with the pause and owed 4 fewer at the end, which is
 1.36% and below the resolution of that window. Over 9,000 cycles on the same
 seed no pair changed by more than 2 cells of 904, or 0.22%.

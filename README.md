@@ -124,7 +124,7 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
 | pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
-| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.420% worst flow change, 5 cells more with the pause and 5 fewer owed at the window end | below 1% | `make test-long` (`pause_flows.c444`) |
+| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.420% worst flow change (seed 141, 5 cells more with the pause and 5 fewer owed at the window end), 0.334% with seed 142 | below 1% | `make test-long` (`pause_flows.c444`) |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.361% worst pair change, 4 cells more with the pause and 4 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.221% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
@@ -379,7 +379,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
-| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. Whether that flow lost rate or only owed fewer cells at the window's end has not been measured at that size. At C(4,4,4) the pause monitor (`dv/tests/README.rst`) found every flow that changed by more than 0.1% delivering more cells with the pause, exactly as many as it owed fewer at the window's end, and waiting no more on any resource, which is a change of latency that a window of about 1,200 cells per flow cannot resolve at 1% (interface specification, Pause isolation). `pause_isolation.c444` changes in the same way, by 4 cells of 294. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.959 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. The slot monitor shows the w = 1 loss as placement: 1,206 of 2,574 drained class queues in `unbalanced.w100.c444` were placed on a link that another bank's queues were pinned to (S16 of `doc/design_review.rst`). A placement rule that keeps banks on links of their own lifted that test to 0.9997 and the full-size w = 1 run to 0.985 (slowest flow 0.953, 1,600 cycles), but lowered `uniform.c222` to 0.980, so it was taken back. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
+| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. Whether that flow lost rate or only owed fewer cells at the window's end has not been measured at that size. At C(4,4,4) on seeds 141 and 142 the pause monitor (`dv/tests/README.rst`) found that the most changed flows owed at most 9 cells at the window's end in either run and waited no more on any resource with the pause, so none built a backlog, and their changes of 1 to 5 cells are changes of latency at the window's end (interface specification, Pause isolation). `pause_isolation.c444` changes in the same way, by 4 cells of 294. At w = 1 the throughput passes, but the slowest flow runs at 0.9425 of line rate at C(8,8,8) and 0.959 at C(4,4,4) (0.99 required), where C(4,4,4) gave 0.974 before the park cap. The slot monitor shows the w = 1 loss as placement: 1,206 of 2,574 drained class queues in `unbalanced.w100.c444` were placed on a link that another bank's queues were pinned to (S16 of `doc/design_review.rst`). A placement rule that keeps banks on links of their own lifted that test to 0.9997 and the full-size w = 1 run to 0.985 (slowest flow 0.953, 1,600 cycles), but lowered `uniform.c222` to 0.980, so it was taken back. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
 | Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing failed the line-rate phase of `lost_return`, `contain_cm_om` and `ecc_double` at C(3,3,3) with other seeds. A build that also counted a backlogged pinned queue as stalled when its module lacked room for two cells while another had room made the hold fire, but the input modules then moved in step between the same two modules: three flows fell to 0.31 of line rate and `uniform` to 0.983, so it was not kept. Re-placement after a hold would have to spread the input modules apart. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
