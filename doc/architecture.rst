@@ -260,22 +260,12 @@ CM j is this IM's count of cells in CM j or on their way to it. Remaining ties
 are broken by round-robin pointers that start apart in every allocator and
 every IM.
 
-A free queue is kept off the links that pinned queues of other banks of its
-IM use. Stage A offers it the links with credit that only its own bank's
-pinned queues use, or failing those the links that no bank uses, and every
-link with credit only when each of them is used by another bank. Held queues
-do not count. The links of each bank are registered once per cycle from the
-pin table, so stage A sees a placement one slot late, which is harmless for
-a preference. At imbalance factor 1 the n banks of an IM all send to one OM
-and need n distinct links, and the rule lets placement settle into such a
-permutation and keep it.
-
-Within those links, a free unicast queue is offered only to the CMs whose
-crosspoint bank for its OM holds at most four cells of this IM more than the
-emptiest such bank of a CM in service, as long as at least two of those CMs
-have credit for it, and to every CM with credit otherwise. The cells for one
-OM then spread over its CM-to-OM links. Without the rule, the CM outputs of
-``uniform`` (load 0.95, m = n) had no cell for their OM in 6.7% of slots, where the load leaves 5%
+A free unicast queue is offered only to the CMs whose crosspoint bank for its
+OM holds at most four cells of this IM more than the emptiest such bank of a CM
+in service, as long as at least two of those CMs have credit for it, and to
+every CM with credit otherwise. The cells for one OM then spread over its
+CM-to-OM links. Without the rule, the CM outputs of ``uniform`` (load 0.95,
+m = n) had no cell for their OM in 6.7% of slots, where the load leaves 5%
 idle, and with it in 5.2%. The two-link condition is there because a free
 queue held to a single link costs the matching more slots than the spread
 gains. The counts per crosspoint bank are a placement hint only. They rise with
@@ -554,14 +544,7 @@ waiting for the starvation bound below.
 
 A pinned, backlogged queue whose CM has had no credit for it while another
 in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
-avoids its old CM at its next placement. The same count runs for each link
-that pinned queues of two or more banks ask for while a link in service
-idles, and when it fires, the queue of a bank that asked for the link and
-did not get it is held. Only the banks are counted, not their queues,
-because a bank reads one cell per slot whichever links its queues use. With
-four classes at imbalance factor 1 a bank keeps four backlogged queues on
-one link, and a count of queues would hold them again and again while the
-links they cannot use idle. A free queue that has waited
+avoids its old CM at its next placement. A free queue that has waited
 ``URGENT_SLOTS`` slots (64 by default) claims the link picked for it in stage A
 ahead of the pinned queues of its class, and its grant still needs the
 correction's confirmation. Above class 0, the bank of an urgent queue offers
@@ -580,8 +563,5 @@ The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``
 CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool
 shared between locations, the summed cap with its offer of a location to
 one bank, the links and the hold rule, which was cut to keep the run under
-five minutes. With the enables behind their input register it found no error
-in 259,151 states, in 42 s. The model now also keeps the links of each bank in
-a register and offers a free queue only the link that the other bank does not
-use, when it has credit. That version has not been run, because the model
-checker was not installed where the rule was built.
+five minutes. With the enables behind their input register it
+finds no error in 259,151 states, in 42 s.

@@ -2,11 +2,9 @@
 --
 -- One input module with two banks, two center modules, one output port and
 -- one class, so each bank holds exactly one queue and both queues share one
--- location in each center module. Stage A reads the tables in a write cycle,
--- offers a free queue only the links that the other bank's pinned queue does
--- not use, by the links registered a cycle before, when there is one, and
--- picks the link a starving free queue will claim, by the link order of the
--- slot before. Stage B runs the wavefront on the requests as stage A read
+-- location in each center module. Stage A reads the tables in a write cycle
+-- and picks the link a starving free queue will claim, by the link order of
+-- the slot before. Stage B runs the wavefront on the requests as stage A read
 -- them and, beside it, the correction for the matching in stage D, and keeps
 -- only the grants that the correction confirms. Stage C carries the second
 -- pass (empty with one class) and stage D writes the tables, so a grant is on
@@ -90,9 +88,8 @@ var
   count: array[bank_t] of count_t;
   head: array[bank_t] of seq_t;
 
-  -- pin table, links of each bank, starvation counts and credit counters
+  -- pin table, starvation counts and credit counters
   pin: array[bank_t] of cm_t;
-  links: req_t;
   inflight: array[bank_t] of slot_t;
   urgent: array[bank_t] of urgent_t;
   used: array[cm_t] of used_t;
@@ -145,8 +142,6 @@ end;
 
 -- stage a: eligibility from the registered tables
 procedure stage_a(var s: stage_a_t);
-var
-  clear: boolean;
 begin
   s.vld := true;
   s.rot := rot;
@@ -174,17 +169,8 @@ begin
       if inflight[a] > 0 then
         s.preq[a][pin[a]] := en_in[pin[a]] & credit1(pin[a]);
       else
-        clear := false;
         for j: cm_t do
           s.freq[a][j] := en_in[j] & credit1(j);
-          if s.freq[a][j] & !links[1-a][j] then
-            clear := true;
-          end;
-        end;
-        if clear then
-          for j: cm_t do
-            s.freq[a][j] := s.freq[a][j] & !links[1-a][j];
-          end;
         end;
       end;
     end;
@@ -384,18 +370,9 @@ var
   next_a: stage_a_t;
   next_b: stage_g_t;
   next_c: stage_g_t;
-  links_next: req_t;
 begin
   inflight_next := inflight;
   used_next := used;
-  for a: bank_t do
-    for j: cm_t do
-      links_next[a][j] := false;
-    end;
-    if inflight[a] > 0 then
-      links_next[a][pin[a]] := true;
-    end;
-  end;
 
   -- returns delivered this cycle
   for j: cm_t do
@@ -473,7 +450,6 @@ begin
     inflight[a] := inflight_next[a];
   end;
   used := used_next;
-  links := links_next;
 
   -- fence, behind the input register
   en_in := enable;
@@ -525,9 +501,6 @@ begin
     undefine pin[a];
     inflight[a] := 0;
     urgent[a] := 0;
-    for j: cm_t do
-      links[a][j] := false;
-    end;
   end;
   for j: cm_t do
     used[j] := 0;

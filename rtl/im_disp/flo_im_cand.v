@@ -8,8 +8,6 @@ module flo_im_cand #(
     input  wire                                                   rst,
     input  wire                                                   load,
     input  wire [                                    CENTERS-1:0] cm_enable,
-    input  wire [                                    CENTERS-1:0] own_links,
-    input  wire [                                    CENTERS-1:0] other_links,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_nonempty,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_two,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
@@ -204,17 +202,12 @@ module flo_im_cand #(
       assign free_other = free_req & ~free_pin;
       wire [CENTERS-1:0] free_placed = (free_avoid && |free_other) ? free_other : free_req;
 
-      // links of no other bank, those of this bank first
-      wire [CENTERS-1:0] free_clear = free_placed & ~other_links;
-      wire [CENTERS-1:0] free_own = free_clear & own_links;
-      wire [CENTERS-1:0] free_kept = |free_own ? free_own : |free_clear ? free_clear : free_placed;
-
       // Spread over the crosspoint banks of the destination's output module,
       // but only while at least two links are left, because a free candidate
       // held to one link loses more slots in the matching than the spread gains.
-      wire [CENTERS-1:0] free_spread = free_kept & free_light;
+      wire [CENTERS-1:0] free_spread = free_placed & free_light;
       wire spread_choice = |(free_spread & (free_spread - 1'b1));
-      wire [CENTERS-1:0] free_links = spread_choice ? free_spread : free_kept;
+      wire [CENTERS-1:0] free_links = spread_choice ? free_spread : free_placed;
 
       // least loaded link for the starvation bound, by the previous slot's order
       wire [CENTERS-1:0] by_rank = to_rank(free_links, rank);

@@ -313,41 +313,6 @@ module flo_im_disp #(
     end
   endgenerate
 
-  // Links of each bank's pinned queues, registered because the or over every
-  // queue of a bank is too deep for stage A. They are a placement hint, so a
-  // slot-old value does no harm.
-  reg [MOD_PORTS*CENTERS-1:0] bank_links;
-  reg [MOD_PORTS*CENTERS-1:0] bank_links_reg;
-  reg [MOD_PORTS*CENTERS-1:0] other_links;
-  integer la;
-  integer lq;
-  always @* begin
-    bank_links = {MOD_PORTS * CENTERS{1'b0}};
-    for (la = 0; la < MOD_PORTS; la = la + 1) begin
-      for (lq = 0; lq < QUEUES; lq = lq + 1) begin
-        if (!q_free[la*QUEUES+lq] && !q_held[la*QUEUES+lq])
-          bank_links[la*CENTERS+:CENTERS] = bank_links[la*CENTERS+:CENTERS]
-              | q_pin[(la*QUEUES+lq)*CENTERS+:CENTERS];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (rst) bank_links_reg <= {MOD_PORTS * CENTERS{1'b0}};
-    else bank_links_reg <= bank_links;
-  end
-
-  always @* begin
-    other_links = {MOD_PORTS * CENTERS{1'b0}};
-    for (la = 0; la < MOD_PORTS; la = la + 1) begin
-      for (lq = 0; lq < MOD_PORTS; lq = lq + 1) begin
-        if (lq != la)
-          other_links[la*CENTERS+:CENTERS] = other_links[la*CENTERS+:CENTERS]
-              | bank_links_reg[lq*CENTERS+:CENTERS];
-      end
-    end
-  end
-
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
   reg [MOD_PORTS*CLASSES*SLICE_W-1:0] free_ptr_reg;
@@ -395,8 +360,6 @@ module flo_im_disp #(
           .rst           (rst),
           .load          (load_a),
           .cm_enable     (en_in_reg),
-          .own_links     (bank_links_reg[a*CENTERS+:CENTERS]),
-          .other_links   (other_links[a*CENTERS+:CENTERS]),
           .q_nonempty    (q_nonempty[a*QUEUES+:QUEUES]),
           .q_two         (q_two[a*QUEUES+:QUEUES]),
           .q_free        (q_free[a*QUEUES+:QUEUES]),

@@ -594,8 +594,6 @@ module tb_flo_im_disp;
     int flow;
     int bound;
     int parked;
-    int link0;
-    int link1;
     string name;
     reset_dut();
     f = uc(5, 1);
@@ -625,30 +623,15 @@ module tb_flo_im_disp;
     svc_percent[1] = 0;
     run(4);
 
-    // Pin the two queues of bank 0 to the two links and let both back up.
-    // Without the class-0 flow, one link is enabled at a time, because
-    // placement keeps a bank's queues on one link when no other bank
-    // uses the other.
-    if (!class0_flow) begin
-      enable_req[1] = 1'b0;
-      run(12);
-    end
+    // pin the two queues of bank 0 to the two links and let both back up
     offer(0, q0);
     run(12);
-    if (!class0_flow) begin
-      enable_req[0] = 1'b0;
-      enable_req[1] = 1'b1;
-      run(12);
-    end
     offer(0, q1);
     for (int i = 0; i < 2 * QUEUE_LIMIT; i++) begin
       offer(0, q0);
       offer(0, q1);
     end
     run(6 * QUEUE_LIMIT + 40);
-    link0 = pinned[0][q0];
-    link1 = pinned[0][q1];
-    enable_req[0] = 1'b1;
     svc_percent[0] = 100;
     svc_percent[1] = 100;
     if (class0_flow) begin
@@ -665,13 +648,13 @@ module tb_flo_im_disp;
     end
     run(bound + 140);
     check(name,
-          link0 != link1 && grant_count[0][f] == 1
+          pinned[0][q0] != pinned[0][q1] && grant_count[0][f] == 1
           && max_wait[0][f] > dut.URGENT_SLOTS && max_wait[0][f] <= bound,
           $sformatf(
           "free queue waited %0d cycles beside queues on CM %0d and CM %0d, bound %0d",
           max_wait[0][f],
-          link0,
-          link1,
+          pinned[0][q0],
+          pinned[0][q1],
           bound
           ));
     for (int j = 0; j < CENTERS; j++) begin
@@ -709,70 +692,6 @@ module tb_flo_im_disp;
           got >= 0 ? snapshot[got] : -1,
           least
           ));
-  endtask
-
-  // CM 0 is the least loaded link but bank 1 keeps a cell there, bank 2
-  // keeps cells on CMs 1 to m-2 and bank 0 on CM m-1
-  task automatic test_placement_own_link();
-    int f;
-    int got;
-    int snapshot[CENTERS];
-    reset_dut();
-    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 0;
-    for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 0;
-    run(12);
-    offer(1, uc(1, 2));
-    run(20);
-    for (int j = 1; j < CENTERS; j++) begin
-      for (int k = 0; k < CENTERS; k++) enable_req[k] = k == j;
-      run(12);
-      for (int i = 0; i < 3; i++) offer((j == CENTERS - 1) ? 0 : 2, uc(j, 3));
-      run(30);
-    end
-    enable_req = '1;
-    run(12);
-    for (int j = 0; j < CENTERS; j++) snapshot[j] = cm_load[j];
-    f = uc(PORTS - 1, 1);
-    offer(0, f);
-    run(30);
-    got = last_link[0][f];
-    for (int j = 0; j < CENTERS; j++) svc_percent[j] = 100;
-    drain(3000);
-    check("placement_own_link", got == CENTERS - 1 && snapshot[0] < snapshot[CENTERS-1],
-          $sformatf("free queue placed on CM %0d, CM 0 held %0d cells and CM %0d held %0d",
-                    got, snapshot[0], CENTERS - 1, snapshot[CENTERS-1]));
-  endtask
-
-  // the four class queues of bank 0 share CM 0 while every other link idles
-  int bank0_holds;
-  always @(posedge clk) if (!rst && dut.hold_vld[0]) bank0_holds++;
-
-  task automatic test_hold_own_bank();
-    int d;
-    int granted_before;
-    int sent;
-    int holds;
-    reset_dut();
-    d = 2;
-    for (int j = 1; j < CENTERS; j++) enable_req[j] = 1'b0;
-    svc_percent[0] = 0;
-    run(12);
-    for (int i = 0; i < 4 * CLASSES * 4; i++) offer(0, uc(d, i % CLASSES));
-    run(200);
-    enable_req = '1;
-    svc_percent[0] = 100;
-    run(60);
-    granted_before = 0;
-    for (int p = 0; p < CLASSES; p++) granted_before += grant_count[0][uc(d, p)];
-    holds = bank0_holds;
-    for (int i = 0; i < 300; i++) offer(0, uc(d, i % CLASSES));
-    run(600);
-    sent = -granted_before;
-    for (int p = 0; p < CLASSES; p++) sent += grant_count[0][uc(d, p)];
-    holds = bank0_holds - holds;
-    drain(3000);
-    check("hold_own_bank", holds == 0 && sent >= 295, $sformatf(
-          "%0d holds, %0d grants in 300 slots", holds, sent));
   endtask
 
   // one location fed from two banks holds one crosspoint share in all CMs together
@@ -1049,9 +968,7 @@ module tb_flo_im_disp;
       test_pinned_free(0);
       test_pinned_free(1);
       test_placement();
-      test_placement_own_link();
       test_hold();
-      test_hold_own_bank();
       test_location_sum();
       test_location_slot();
       test_class0_retry();
