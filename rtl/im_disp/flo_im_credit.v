@@ -278,8 +278,7 @@ module flo_im_credit #(
           assign held_cells[j*USED_W+:USED_W] = pool_held[((j*MODULES+o)*BANK_LOCS+l)*USED_W+:USED_W];
         end
 
-        // Cells of one location charged to several CMs in one cycle can pass
-        // the cap together. The per-bank counts still bound every CM bank.
+        // summed pool cells of one location over the CMs
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
           else

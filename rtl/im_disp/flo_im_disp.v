@@ -290,8 +290,9 @@ module flo_im_disp #(
           .any    (next_any)
       );
 
-      // a location near its cap stays with its bank
-      wire rotate = next_any && (room_two || !asking[owner]);
+      // Near its cap a location stays one slot with an owner that moved to it
+      // and then moves on, so every asking bank is offered it in turn.
+      wire rotate = next_any && (room_two || !asking[owner] || !moved_reg[u]);
 
       always @(posedge clk) begin
         if (rst) begin
