@@ -405,22 +405,21 @@ now in the design or the reason for none, and the test or run that covers it.
        that wanted them was granted another link. Throughput was 0.960 and
        no flow reached 0.99 of line rate.
      - serious
-     - A free queue is offered the links with credit that only its own
-       bank's pinned queues use, then those that no bank uses, and every
-       link with credit only when each is used by another bank. The spread
-       over crosspoint banks applies within those links. The links of each
-       bank are registered a cycle ahead of stage A. An earlier build that
-       offered only the links of no other bank, before the spread rule, was
-       taken back because ``uniform.c222`` fell from 0.991 to 0.980 over
-       4,000 cycles on one seed. Over 20,000 cycles on three seeds the rule
-       built now raises the worst seed of ``uniform.c222`` from 0.9884 to
-       0.9964, and no flow at w = 1 is placed on another bank's link.
+     - Open. A free queue offered the links with credit that only its own
+       bank's pinned queues use, then those of no bank, was built twice and
+       taken back twice. The first build, before the spread rule, lowered
+       ``uniform.c222`` on a short window. The second put every flow at
+       w = 1 at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but it placed
+       the flow of ``pause_in_turn`` on the CMs that held the parked cells
+       of its own input, and the flow fell from 0.500 to 0.274 of line rate
+       with the pause (45.2%). Without the preference for the bank's own
+       links, ``pause_in_turn`` passed again and ``pause_parked.together``
+       changed by 14.2% beside the location offer of E4. Both had passed
+       before the rule, so it is not in the RTL.
      - top-level tests ``unbalanced.w100.c444.long``,
        ``unbalanced.w100.c454`` and ``unbalanced.w100.c484`` with the slot
-       monitor (``dv/tests/README.rst``, Slot causes), and the dispatcher
-       unit tests ``placement_own_link``, ``placement_by_load``,
-       ``location_sum`` and ``free_beside_pinned``. The full-size
-       ``unbalanced.w100`` has not been run on the rule
+       monitor (``dv/tests/README.rst``, Slot causes), listed as known
+       issues, and ``unbalanced.w100`` at full size
    * - D1
      - With ``AUTO_FENCE`` clear, a control double error on the link from
        IM 0 to CM 3 drops a cell of location L, and IM 0 keeps its charge.
@@ -551,14 +550,13 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - The hold of a shared link counts the banks whose pinned queues ask
        for it, not the queues, so queues of one bank on one link never set
-       it off. The RTL counted banks already, and the design manual now
-       states the rule.
-     - dispatcher unit test ``hold_own_bank`` (the four class queues of bank
-       0 on CM 0 while every other link idles, no hold and at least 295
-       grants in 300 slots), and top-level tests at w = 1 with four classes
-       at m = n, n + 1 and 2n (``unbalanced.w100.c444.long``,
-       ``unbalanced.w100.c454``, ``unbalanced.w100.c484``), every flow at
-       0.99 of line rate or more
+       it off. The RTL counted banks already. The unit test written for the
+       rule was taken back with the placement of S16 and is not in the
+       suite.
+     - top-level tests at w = 1 with four classes at m = n, n + 1 and 2n
+       (``unbalanced.w100.c444.long``, ``unbalanced.w100.c454``,
+       ``unbalanced.w100.c484``), every flow at 0.99 of line rate or more,
+       listed as known issues with S16
    * - E5
      - The fixed IM cap of 7 of S13 does not fit a 64-cell class share.
        Nine parked locations at 7 take 63 pool cells and leave a moving
@@ -580,3 +578,53 @@ now in the design or the reason for none, and the test or run that covers it.
        run on it. The case needs an IM class share of 72 cells with a cap of
        7, or ``UPSTREAM_LAG`` narrowed to 0 to 2 with a cap of 6.
      - top-level test ``im_cap_pause`` at C(4,4,4), listed as failing
+   * - F2
+     - A bank holds a one-cell class-0 queue pinned to link 1 and a class-2
+       queue pinned to link 1, and a confirmed class-0 request on link 2. The
+       class-0 queue is granted again in the next slot and the correction
+       drops it. Both class-0 requests join the pinned level of the second
+       pass beside the bulk requests, and when the bank's diagonal reaches
+       link 1 first the class-2 cell is sent, so the class-0 cell waits a
+       slot.
+     - minor
+     - None yet. Masking the bank's bulk requests in the second pass when it
+       has a retry request (a row OR beside the first pass) would keep the
+       rule that a bulk cell never takes a bank that class 0 could use. The
+       wait is one slot, well inside the class-0 bound.
+     - ``class0_free_queue`` (37 cycles against 96) bounds the effect. The
+       dispatcher unit test ``class0_retry`` does not reproduce S7
+   * - F3
+     - The owner of a unicast location starts at reset on bank
+       ``(port * c + class) mod n``, which is the class at n = 4, so every
+       location of one class starts on the same bank, and while the same
+       banks ask the owners move in step. Under single-class full load only
+       one bank of an IM then has that class offered in the slots that are
+       not open to every bank.
+     - minor
+     - None yet. A start of ``(port + class) mod n`` spreads the owners.
+     - not covered. ``uniform.c444`` with one class at load 1.0 would show
+       it
+   * - F4
+     - The credit unit's comment still said that cells of one location
+       charged to several CMs in one slot can pass the summed cap, and S14
+       still proposed a check of its own for the cells in flight.
+     - minor
+     - The comment is gone, and the in-flight part of S14 is closed by E4.
+     - dispatcher unit test ``location_slot`` and the assertion
+       ``a_location_sum``
+   * - F5
+     - The shared-link hold picks as loser a bank that has no other link
+       of its own, so at w = 1 with m = n a released queue can land on a
+       link of another bank, and placement need not settle.
+     - minor
+     - Found against the placement of S16, which was taken back. The hold
+       itself is unchanged.
+     - ``unbalanced.w100.c444.long`` (known issue)
+   * - F6
+     - The own-link and clear-link choice of the S16 placement sat in series
+       after the free pick in stage A.
+     - minor
+     - The placement was taken back. The dispatcher with the location offer
+       of E4 and the retry of S7 meets 384 MHz at m = 8 with 21 ps to
+       spare.
+     - ``make synth SYN_TOP=flo_im_disp``
