@@ -2,7 +2,9 @@
 # (laypnr) and equivalence checker (eqcheck). The top Makefile includes this.
 
 # simulator, used by scripts/run_tests.py and scripts/mutants.py
-export FLO_SIM := poppy sim +incdir+$(INCDIR)
+# one simulation thread each, because the runners already keep every core busy
+# with parallel jobs, and more threads per job only oversubscribe the machine
+export FLO_SIM := poppy sim --threads 1 +incdir+$(INCDIR)
 export FLO_SIM_SEED := --seed
 export FLO_SIM_PARAM := -G
 export FLO_SIM_RANDOM := --two-state=random:SEED --two-state-module flo_top
