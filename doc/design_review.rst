@@ -580,3 +580,21 @@ now in the design or the reason for none, and the test or run that covers it.
        run on it. The case needs an IM class share of 72 cells with a cap of
        7, or ``UPSTREAM_LAG`` narrowed to 0 to 2 with a cap of 6.
      - top-level test ``im_cap_pause`` at C(4,4,4), listed as failing
+   * - F1
+     - Banks 0 and 1 of an IM keep backlogs of one unicast location whose
+       cells come back from the CMs one every 6 cycles, so its summed count
+       stays one or two cells under ``CM_LOC_CAP``. Near the cap the
+       location is offered to one bank per slot, and its owner kept it for
+       as long as it kept asking. The other bank was never offered it, and
+       the wait count of its free queue saturated.
+     - serious
+     - An owner that has moved to the location keeps it for one slot and
+       then hands it on round robin, so every asking bank is offered it in
+       turn. A moved owner still needs room for two cells in the sum, which
+       keeps the sum within the cap.
+     - dispatcher unit tests ``location_turns`` and
+       ``location_turns_second_flow`` (bank 0 also sending to another port)
+       at m = 4, 8 and 16. Both banks must be granted the location within
+       32 slots of the sum reaching the cap and in every 32 slots after,
+       over 200 slots, and the sum must stay within the cap. On the RTL
+       before the fix one bank had no grant in all 200 slots.

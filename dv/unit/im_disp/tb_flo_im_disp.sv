@@ -116,6 +116,10 @@ module tb_flo_im_disp;
   bit fence_seen;
   bit [CENTERS-1:0] enable_req;
   int last_ret;
+  int pace_gap;
+  int pace_om;
+  int pace_loc;
+  int pace_last;
 
   // per-test observations
   int last_link[MOD_PORTS][QUEUES];
@@ -198,6 +202,12 @@ module tb_flo_im_disp;
       step();
     end
   end
+
+  // one location of all CMs together sends at most one cell every pace_gap cycles
+  function automatic bit paced(int o, int l);
+    return pace_gap != 0 && o == pace_om && l % ((MOD_PORTS + 1) * CLASSES) == pace_loc
+        && pace_last >= 0 && cycle - pace_last < pace_gap;
+  endfunction
 
   task automatic step();
     bit [MOD_PORTS-1:0] ev;
@@ -315,11 +325,13 @@ module tb_flo_im_disp;
             int l;
             l = (start + t) % n;
             if (cm_loc[j][o][l].size() != 0 && cm_loc[j][o][l][0].due <= cycle
-                && last_slot[j][o] != slot) begin
+                && last_slot[j][o] != slot && !paced(o, l)) begin
               copy_t cp;
               int w;
               cp = cm_loc[j][o][l].pop_front();
               last_slot[j][o] = slot;
+              if (pace_gap != 0 && o == pace_om && l % ((MOD_PORTS + 1) * CLASSES) == pace_loc)
+                pace_last = cycle;
               // multicast cells skip the output modules outside their set
               if (is_mc(
                       cp.queue
@@ -459,6 +471,10 @@ module tb_flo_im_disp;
     fence_test = 0;
     fence_seen = 0;
     last_ret = -1;
+    pace_gap = 0;
+    pace_om = 0;
+    pace_loc = 0;
+    pace_last = -1;
     delivered = 0;
     granted = 0;
     lat_min = 1000000;
@@ -765,6 +781,86 @@ module tb_flo_im_disp;
     drain(3000);
   endtask
 
+  // Banks 0 and 1 keep backlogs of one location whose cells come back from
+  // the CMs one every 6 cycles, so its sum sits at or just below the cap.
+  // Both banks must be granted it within 32 slots of the sum reaching the cap
+  // and in every 32 slots after, and the sum must never pass the cap. With
+  // second_flow set, bank 0 also sends to another port.
+  task automatic test_location_turns(bit second_flow);
+    int q;
+    int f;
+    int loc;
+    int cap;
+    int pool;
+    int reached;
+    int bound;
+    int most;
+    int worst[2];
+    int last[2];
+    int seen[2];
+    int errors_seen;
+    string name;
+    reset_dut();
+    q = uc(2, 1);
+    f = uc(3, 1);
+    loc = loc_index(2, 0, 1);
+    cap = cap_of(cm_loc_cap);
+    bound = 2 * 32;
+    name = second_flow ? "location_turns_second_flow" : "location_turns";
+    pace_gap = 6;
+    pace_om = 0;
+    pace_loc = loc;
+    errors_seen = errors;
+    run(4);
+
+    reached = -1;
+    most = 0;
+    for (int b = 0; b < 2; b++) begin
+      worst[b] = 0;
+      last[b]  = -1;
+      seen[b]  = 0;
+    end
+    for (int t = 0; t < 1000 && (reached < 0 ? t < 200 : cycle - reached < 400); t++) begin
+      if (t % 2 == 0) begin
+        offer(0, (second_flow && t % 4 == 2) ? f : q);
+        offer(1, q);
+      end
+      run(1);
+
+      // summed pool of the location over the CMs
+      pool = 0;
+      for (int j = 0; j < CENTERS; j++) if (occ[j][0][loc] > 1) pool += occ[j][0][loc] - 1;
+      if (pool > most) most = pool;
+      if (pool > cap) fail($sformatf("%s: %0d pool cells summed, cap %0d", name, pool, cap));
+      if (reached < 0 && pool == cap) reached = cycle;
+
+      // slots since each bank's last grant of the location once the sum reached the cap
+      for (int b = 0; b < 2; b++) begin
+        if (grant_count[b][q] != seen[b]) begin
+          seen[b] = grant_count[b][q];
+          last[b] = cycle;
+        end
+        if (reached >= 0) begin
+          int gap;
+          gap = cycle - (last[b] > reached ? last[b] : reached);
+          if (gap > worst[b]) worst[b] = gap;
+        end
+      end
+    end
+    pace_gap = 0;
+    drain(3000);
+    check(name, reached >= 0 && worst[0] <= bound && worst[1] <= bound && most <= cap
+          && errors == errors_seen, $sformatf(
+          "sum reached cap %0d at cycle %0d, at most %0d, longest waits of banks 0 and 1 %0d and %0d cycles, bound %0d",
+          cap,
+          reached,
+          most,
+          worst[0],
+          worst[1],
+          bound
+          ));
+  endtask
+
   // A class-0 queue of bank 0 gets one cell every two slots, so each of its
   // grants is repeated in the next slot from stale tables and dropped, while
   // a class-3 backlog of the bank takes the slots the drops give back. A
@@ -971,6 +1067,8 @@ module tb_flo_im_disp;
       test_hold();
       test_location_sum();
       test_location_slot();
+      test_location_turns(0);
+      test_location_turns(1);
       test_class0_retry();
       test_stalled_link();
       test_repeat_queue();
