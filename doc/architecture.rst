@@ -535,8 +535,9 @@ per slot, as the storage section describes. The bank is chosen in the read
 cycle before stage A, round robin among the banks whose queue of the
 location holds or receives a cell and is not held, and moves on every slot
 while the location has room for two pool cells in its sum. Closer to the
-cap the location stays with its bank. At reset the locations start on
-different banks, so that the turns of the banks are spread over the slots.
+cap it stays one slot with a bank that has just taken it over and then
+moves on, so every asking bank is offered it in turn. At reset the owner of
+location (port, class) is bank (port * c + class) mod n.
 Stage A reads the choice from a register and the room from the summed
 counts beside the credit flags, which adds no logic to the chain of the
 matching. A free queue whose location is offered to another bank counts as
