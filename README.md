@@ -91,11 +91,11 @@ parentheses ran that line of its list.
 |---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.172% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows`), listed below |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 0.923% worst flow change (seed 150), no loss or reordering (c) | below 1% | `make test-long` (`pause_flows`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
-| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.951 of line rate, slowest flow 0.9425 (port 42), before free queues were kept off other banks' links, not run since | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
+| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.951 of line rate, slowest flow 0.9425 (port 42) (b) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | 0.8595 of line rate, drained in 192 cycles, no loss or reordering (a) | 7/8 of line rate | `make test-long` (`fence_line_rate`), listed below |
@@ -104,14 +104,21 @@ parentheses ran that line of its list.
 
 (a) Measured on the RTL before the IM park cap, the summed CM cap and the
 registered CM caps of the dispatcher, and not run again since, for lack of
-machine time. (b) Measured before the dispatcher's last pipeline change as
-well. The pause and unbalanced rows ran on the current RTL except for the
-dispatcher's registered caps, which change nothing while the caps are
-constant. No row of this table has run with the dispatcher's later spread
-rule, which places free queues by the load of each CM-to-OM link.
+machine time. (b) Measured before the dispatcher's registered CM caps, its
+spread rule, its class-0 retry and its location offer, with the window of
+the time, before the steady-state method. (c) Measured with the pause
+monitor on the RTL before the dispatcher's class-0 retry and location offer,
+which change only the dispatcher. The worst flow delivered 1,531 cells with
+the pause against 1,517 without and owed 2 cells at the window's end against
+15, so it changed by latency at the window's end, not by rate. The earlier
+figure of 1.172% came from the RTL before the registered caps and the spread
+rule. No row of this table has run on the shipped dispatcher, and the rows
+other than (c) not with the steady-state method either.
 
-A C(8,8,8) run needs 11 to 16 GB in the simulator and 20 to 25 ms a cycle
-under load (`dv/tests/README.rst` has each run's time and memory).
+A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and about
+5 to 7 GB while it runs. The `pause_flows` run above, two runs of 22,000
+cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
+(`dv/tests/README.rst` has each run's time and memory).
 
 ### Reduced sizes
 
@@ -138,10 +145,10 @@ under load (`dv/tests/README.rst` has each run's time and memory).
 | uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
 | uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.990 to 0.998 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
-| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, 2,000 cycles | 0.968, 0.970, 0.956, 0.965, 1.000 | 0.92 | `make test` (`unbalanced.*.c444`) |
-| unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.935, 0.921 before free queues were kept off other banks' links, 0.896 before the spread rule | 0.92 | `make test` (`unbalanced.w50.c444c2`) |
-| unbalanced traffic, C(4,5,4) and C(4,8,4), w = 1, 2,000 cycles | 1.000, slowest flow 1.000 at both | 0.92, flow 0.99 | `make test` (`unbalanced.w100.c454`, `unbalanced.w100.c484`) |
-| unbalanced traffic, C(4,4,4), 20,000 cycles | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 1.000, slowest flow at w = 1 1.000 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (19,000 cycles of warm-up, 6,000 measured) | not run with this method, listed below | 0.92 | `make test-long` (`unbalanced.*.c444`) |
+| unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.921 with the window of the time, not run with the steady-state method | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
+| unbalanced traffic, w = 1, C(4,8,4), 2,000 cycles | 0.981, slowest flow 0.972, with the window of the time; C(4,5,4) not run on the shipped RTL | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
+| unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
