@@ -187,19 +187,14 @@ pair whose queues were pinned to several CMs then holds 9 pool cells in all,
 not 9 in every CM, and fills the class share of at most one crosspoint bank.
 
 The sum is a registered count per location in ``flo_im_credit``, kept with
-the same charges and returns as the per-bank counts. The dispatcher reads it
-before the grants of two slots are charged, its own and the one before. A
-unicast location is offered to every bank while its sum has room for a
-grant from every bank in both slots (2n cells, or n + 1 after a slot in
-which it was offered to one bank). Otherwise it is offered to one bank per
-slot, as multicast of a class always is through its turn. A bank that takes
-over a location or a multicast turn from another needs room for two cells
-in the sum, one for the other bank's grant of the slot before and one for
-its own, and the first bank after a slot open to all needs room for n + 1.
-A bank that keeps the location can only offer the same queue again, on the
-same link, and the correction then asks for room for two cells. The sum,
-grants in flight included, therefore never passes the cap, which
-``flo_im_disp_inv`` asserts in every top-level test.
+the same charges and returns as the per-bank counts. Grants of one location
+to different CMs in the same slot, or still in the dispatcher pipeline, can
+take it a few cells past the cap. This is harmless for the banks, because
+the per-bank counts alone keep the CM banks from overflowing, but a flow
+beside a paused pair of its row can then find less class share than the cap
+leaves it (E4 and F1 of the design review). An offer of each location to
+one bank per slot near its cap was built and taken back, because it lowered
+uniform throughput.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one
@@ -469,8 +464,7 @@ Stage  Cycle   Work
 =====  ======  ================================================================
 A      write   Picks from the registered tables one pinned candidate per bank,
                class and CM, and one free candidate per bank and class, by
-               round robin, among the queues of the locations offered to the
-               bank. Picks the link that a starving free candidate will
+               round robin. Picks the link that a starving free candidate will
                claim, the first of its links in the previous slot's link
                order. Registers the link order by load.
 B      read    Runs the class-0 pass on the candidates as stage A read them.
@@ -478,8 +472,6 @@ B      read    Runs the class-0 pass on the candidates as stage A read them.
                stage D. Keeps only the class-0 grants that the correction
                confirms, and hands the corrected requests to stage C, those
                of class 0 with the pinned requests of the other classes.
-               Chooses the bank offered each unicast location in the next
-               slot.
 C      write   Runs the pass for the other classes, highest class first, and
                selects the granted queue of each bank.
 D      read    Updates the pin table, the queue counts and the credit
@@ -530,18 +522,6 @@ priority over bulk requests of other banks in the second pass, and a bank
 keeps its bulk requests beside them, so that it is not left idle when the
 links of its class-0 requests are taken.
 
-A unicast location (port, class) near its summed cap is offered to one bank
-per slot, as the storage section describes. The bank is chosen in the read
-cycle before stage A, round robin among the banks whose queue of the
-location holds or receives a cell and is not held, and moves on every slot
-while the location has room for two pool cells in its sum. Closer to the
-cap it stays one slot with a bank that has just taken it over and then
-moves on, so every asking bank is offered it in turn. At reset the owner of
-location (port, class) is bank (port * c + class) mod n.
-Stage A reads the choice from a register and the room from the summed
-counts beside the credit flags, which adds no logic to the chain of the
-matching. A free queue whose location is offered to another bank counts as
-waiting for the starvation bound below.
 
 A pinned, backlogged queue whose CM has had no credit for it while another
 in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
@@ -562,7 +542,6 @@ synthesis.
 The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``,
 ``make model``) with one IM of two banks, two CMs, one port and one class, and
 CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool
-shared between locations, the summed cap with its offer of a location to
-one bank, the links and the hold rule, which was cut to keep the run under
+shared between locations, the summed cap, the links and the hold rule, which was cut to keep the run under
 five minutes. With the enables behind their input register it
 finds no error in 259,151 states, in 42 s.

@@ -525,23 +525,22 @@ now in the design or the reason for none, and the test or run that covers it.
        and more over two. The flow beside the pair then finds less of the
        class share in every CM than the cap leaves it.
      - serious
-     - A unicast location whose sum has no room for a grant from every bank
-       in two slots is offered to one bank per slot, chosen round robin a
-       cycle ahead among the banks with cells for it. While its sum has no
-       room for two cells it stays one slot with a bank that took it over
-       and then moves on (F1). A bank that takes over a
-       location, or the multicast turn of a class, needs room for two cells
-       in the sum. A free queue hidden by the offer keeps counting toward its
-       starvation bound.
-     - dispatcher unit test ``location_slot`` at m = 4, 8 and 16: the
-       queues of one location in every bank, pinned to different CMs and
-       backlogged, stop at the cap (12 pool cells against 9 at m = 4 on the
-       RTL before the fix, where ``a_location_sum`` fails). Top-level test
-       ``pause_parked.together`` at C(4,4,4), the case above beside a
-       line-rate flow to port 5 (0.000% change), and
-       ``pause_parked.together.c888`` in the long list, not run. The
-       assertion ``a_location_sum`` of ``flo_im_disp_inv`` checks the sum
-       with the grants in stage D in every top-level test
+     - Open. An offer of each unicast location to one bank per slot near
+       its summed cap, chosen round robin a cycle ahead, held the cap with
+       the grants in flight (``location_slot`` stopped at 9 pool cells
+       against 9, where the RTL without it reached 12) and brought
+       ``pause_parked.together`` to 0.000%. Over steady windows it lowered
+       ``uniform.c222`` (C(2,2,2), two classes, 20,000 cycles after a
+       warm-up of 10,000) to 0.9902, 0.9903, 0.9887 and 0.9812 on seeds 60,
+       1, 2 and 3, against 0.9950, 0.9894, 0.9937 and 0.9946 without it, so
+       it was taken back. The class-0 retry of S7 alone gave 0.9930, 0.9894,
+       0.9949 and 0.9935.
+     - dispatcher unit line ``im_disp.location`` (``location_slot`` and the
+       two ``location_turns`` cases of F1) and top-level test
+       ``pause_parked.together``, both with the assertion
+       ``a_location_sum`` of ``flo_im_disp_inv`` turned on by
+       ``+location_sum``, listed as known issues, and
+       ``pause_parked.together.c888`` in the long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged
        queues to one OM. Placed on one link, they meet a hold condition that
@@ -587,16 +586,13 @@ now in the design or the reason for none, and the test or run that covers it.
        as long as it kept asking. The other bank was never offered it, and
        the wait count of its free queue saturated.
      - serious
-     - An owner that has moved to the location keeps it for one slot and
-       then hands it on round robin, so every asking bank is offered it in
-       turn. A moved owner still needs room for two cells in the sum, which
-       keeps the sum within the cap.
-     - dispatcher unit tests ``location_turns`` and
-       ``location_turns_second_flow`` (bank 0 also sending to another port)
-       at m = 4, 8 and 16. Both banks must be granted the location within
-       32 slots of the sum reaching the cap and in every 32 slots after,
-       over 200 slots, and the sum must stay within the cap. On the RTL
-       before the fix one bank had no grant in all 200 slots.
+     - The fix, moving the location on after one slot with an owner that
+       moved to it, was built on the offer of E4 and its unit cases fail
+       before it and pass with it at m = 4 and m = 8. It left with E4 when
+       the offer was taken back, so the RTL has neither.
+     - dispatcher unit cases ``location_turns`` and
+       ``location_turns_second_flow`` in the line ``im_disp.location``,
+       listed as a known issue
    * - F2
      - A bank holds a one-cell class-0 queue pinned to link 1 and a class-2
        queue pinned to link 1, and a confirmed class-0 request on link 2. The
@@ -620,17 +616,16 @@ now in the design or the reason for none, and the test or run that covers it.
        one bank of an IM then has that class offered in the slots that are
        not open to every bank.
      - minor
-     - None yet. A start of ``(port + class) mod n`` spreads the owners.
-     - not covered. ``uniform.c444`` with one class at load 1.0 would show
-       it
+     - Left with the offer of E4, which was taken back.
+     - none
    * - F4
      - The credit unit's comment still said that cells of one location
        charged to several CMs in one slot can pass the summed cap, and S14
        still proposed a check of its own for the cells in flight.
      - minor
-     - The comment is gone, and the in-flight part of S14 is closed by E4.
-     - dispatcher unit test ``location_slot`` and the assertion
-       ``a_location_sum``
+     - The comment is true again without the offer of E4 and stays. S14
+       keeps its proposal.
+     - none
    * - F5
      - The shared-link hold picks as loser a bank that has no other link
        of its own, so at w = 1 with m = n a released queue can land on a
@@ -643,7 +638,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - The own-link and clear-link choice of the S16 placement sat in series
        after the free pick in stage A.
      - minor
-     - The placement was taken back. The dispatcher with the location offer
-       of E4 and the retry of S7 meets 384 MHz at m = 8 with 21 ps to
-       spare.
+     - The placement was taken back. The dispatcher with the retry of S7
+       and the location offer of E4 met 384 MHz at m = 8 with 62 ps to
+       spare, and the offer was taken back as well.
      - ``make synth SYN_TOP=flo_im_disp``

@@ -13,7 +13,6 @@ module flo_im_cand #(
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_held,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_avoid,
-    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_allow,
     input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
     input  wire [                            CLASSES*MODULES-1:0] mc_after,
@@ -32,7 +31,6 @@ module flo_im_cand #(
     output reg  [                            CLASSES*CENTERS-1:0] pin_cred2_reg,
     output reg  [                    CLASSES*CENTERS*MODULES-1:0] pin_oms_reg,
     output reg  [                                    CLASSES-1:0] free_vld_reg,
-    output reg  [                                    CLASSES-1:0] free_hidden_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx_reg,
     output reg  [                                    CLASSES-1:0] free_two_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_req_reg,
@@ -69,8 +67,6 @@ module flo_im_cand #(
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
       wire [SLICE-1:0] free_elig;
-      wire [SLICE-1:0] free_ready;
-      wire [SLICE-1:0] allow;
 
       for (e = 0; e < SLICE; e = e + 1) begin : g_entry
         localparam integer Q = (e < PORTS) ? e * CLASSES + p : UC_QUEUES + p;
@@ -105,13 +101,11 @@ module flo_im_cand #(
         assign free[e] = q_free[Q];
         assign two[e] = q_two[Q];
         assign avoid[e] = q_avoid[Q];
-        assign allow[e] = q_allow[Q];
         assign pin[e*CENTERS+:CENTERS] = pin_here;
         assign any_credit[e] = |credit_here;
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
-        assign free_ready[e] = base[e] && free[e] && any_credit[e];
-        assign free_elig[e] = free_ready[e] && allow[e];
+        assign free_elig[e] = base[e] && free[e] && any_credit[e];
       end
 
       // Room for the multicast cell after the head on each link, if the head
@@ -139,7 +133,7 @@ module flo_im_cand #(
         wire any;
         for (e = 0; e < SLICE; e = e + 1) begin : g_elig
           // a queue marked by the hold rule is not offered to its old module again
-          assign elig[e] = base[e] && !free[e] && !avoid[e] && allow[e] && pin[e*CENTERS+j]
+          assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
               && cred1[e*CENTERS+j] && cm_enable[j];
         end
         flo_rr_pick #(
@@ -232,13 +226,11 @@ module flo_im_cand #(
 
       always @(posedge clk) begin
         if (rst) begin
-          free_vld_reg[p]    <= 1'b0;
-          free_hidden_reg[p] <= 1'b0;
-          stall_vld_reg[p]   <= 1'b0;
+          free_vld_reg[p]  <= 1'b0;
+          stall_vld_reg[p] <= 1'b0;
         end else if (load) begin
-          free_vld_reg[p]    <= free_any;
-          free_hidden_reg[p] <= |free_ready && !free_any;
-          stall_vld_reg[p]   <= stall_any;
+          free_vld_reg[p]  <= free_any;
+          stall_vld_reg[p] <= stall_any;
         end
       end
 

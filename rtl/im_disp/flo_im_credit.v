@@ -25,9 +25,6 @@ module flo_im_credit #(
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
     output reg  [                                  CENTERS*MODULES-1:0] light_reg,
-    output wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_two,
-    output wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open,
-    output wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_after,
     output wire                                                         fatal
 );
 
@@ -48,10 +45,6 @@ module flo_im_credit #(
   localparam [USED_W-1:0] USED_MAX = USED_MAX_INT[USED_W-1:0];
   localparam [POOL_W-1:0] POOL_CELLS = POOL_INT[POOL_W-1:0];
   localparam [CAP_W-1:0] SHARE = SHARE_INT[CAP_W-1:0];
-  localparam integer BANKS_TWICE_INT = 2 * MOD_PORTS;
-  localparam integer BANKS_ONE_INT = MOD_PORTS + 1;
-  localparam [CAP_W:0] BANKS_TWICE = BANKS_TWICE_INT[CAP_W:0];
-  localparam [CAP_W:0] BANKS_ONE = BANKS_ONE_INT[CAP_W:0];
 
   // Effective caps, registered because they fan out to every credit compare
   // and the cap registers sit in another unit. A cap write therefore takes
@@ -278,7 +271,8 @@ module flo_im_credit #(
           assign held_cells[j*USED_W+:USED_W] = pool_held[((j*MODULES+o)*BANK_LOCS+l)*USED_W+:USED_W];
         end
 
-        // summed pool cells of one location over the CMs
+        // Cells of one location charged to several CMs in one cycle can pass
+        // the cap together. The per-bank counts still bound every CM bank.
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
           else
@@ -293,16 +287,10 @@ module flo_im_credit #(
 
         assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;
         assign total_room2[o*BANK_LOCS+l] = total_wide + 1'b1 < loc_cap;
-
-        // room for a grant from every bank in two slots, or in one slot
-        // after a slot with one grant
-        assign sum_open[o*BANK_LOCS+l] = {1'b0, total_wide} + BANKS_TWICE <= {1'b0, loc_cap};
-        assign sum_after[o*BANK_LOCS+l] = {1'b0, total_wide} + BANKS_ONE <= {1'b0, loc_cap};
       end
     end
   endgenerate
 
-  assign sum_two = total_room2;
   assign fatal = |fault || |load_fault;
 
   function automatic class_plus;

@@ -59,7 +59,6 @@ module flo_im_disp #(
 
   // tables
   wire [MOD_PORTS*QUEUES-1:0] q_nonempty;
-  wire [MOD_PORTS*QUEUES-1:0] q_occupied;
   wire [MOD_PORTS*QUEUES-1:0] q_two;
   wire [MOD_PORTS*QUEUES-1:0] q_free;
   wire [MOD_PORTS*QUEUES-1:0] q_held;
@@ -74,9 +73,6 @@ module flo_im_disp #(
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
-  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_two;
-  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open;
-  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_after;
   wire queue_fatal;
   wire credit_fatal;
 
@@ -112,7 +108,6 @@ module flo_im_disp #(
       .resync     (resync),
       .repair     (repair),
       .q_nonempty (q_nonempty),
-      .q_occupied (q_occupied),
       .q_two      (q_two),
       .q_free     (q_free),
       .q_held     (q_held),
@@ -157,9 +152,6 @@ module flo_im_disp #(
       .load        (load),
       .load_zero   (load_zero),
       .light_reg   (light),
-      .sum_two     (sum_two),
-      .sum_open    (sum_open),
-      .sum_after   (sum_after),
       .fatal       (credit_fatal)
   );
 
@@ -242,90 +234,16 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
-  // Offer of each unicast location to one bank per slot near its summed cap.
-  // Stage a sees the sum without the grants of this slot and the slot before,
-  // so a new owner needs room for two, or for n + 1 after a slot open to all.
-  // Owners start spread over the banks, because owners that move in step
-  // leave whole banks without an offer.
-  localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
-  reg [UC_QUEUES*IN_W-1:0] owner_reg;
-  reg [UC_QUEUES-1:0] moved_reg;
-  reg [UC_QUEUES-1:0] open_reg;
-  wire [MOD_PORTS*QUEUES-1:0] q_allow;
-
-  genvar u;
-  genvar a;
-  generate
-    for (u = 0; u < UC_QUEUES; u = u + 1) begin : g_owner
-      localparam integer DEST = u / CLASSES;
-      localparam integer LOC = (u / CLASSES) % MOD_PORTS * CLASSES + u % CLASSES;
-      localparam integer ROOM = (DEST / MOD_PORTS) * BANK_LOCS + LOC;
-      localparam integer START_INT = u % MOD_PORTS;
-      localparam [IN_W-1:0] START = START_INT[IN_W-1:0];
-      wire room_two = sum_two[ROOM];
-      wire open = open_reg[u] ? sum_open[ROOM] : sum_after[ROOM];
-      wire turn_ok = open_reg[u] ? sum_after[ROOM] : !moved_reg[u] || room_two;
-      wire [MOD_PORTS-1:0] asking;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // the owner moves by index, the one-hot grant is not needed
-      wire [MOD_PORTS-1:0] next_gnt;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [IN_W-1:0] next_idx;
-      wire next_any;
-      wire [IN_W-1:0] owner = owner_reg[u*IN_W+:IN_W];
-      wire [IN_W-1:0] after = (owner == ROT_LAST) ? {IN_W{1'b0}} : owner + 1'b1;
-
-      for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
-        assign asking[a] = q_occupied[a*QUEUES+u] && !q_held[a*QUEUES+u];
-        assign q_allow[a*QUEUES+u] = open || (owner == a && turn_ok);
-      end
-
-      flo_rr_pick #(
-          .WIDTH(MOD_PORTS)
-      ) u_pick (
-          .req    (asking),
-          .start  (after),
-          .gnt    (next_gnt),
-          .gnt_idx(next_idx),
-          .any    (next_any)
-      );
-
-      // Near its cap a location stays one slot with an owner that moved to it
-      // and then moves on, so every asking bank is offered it in turn.
-      wire rotate = next_any && (room_two || !asking[owner] || !moved_reg[u]);
-
-      always @(posedge clk) begin
-        if (rst) begin
-          owner_reg[u*IN_W+:IN_W] <= START;
-          moved_reg[u] <= 1'b0;
-          open_reg[u] <= 1'b0;
-        end else begin
-          if (load_b) begin
-            owner_reg[u*IN_W+:IN_W] <= rotate ? next_idx : owner;
-            moved_reg[u] <= rotate && next_idx != owner;
-          end
-          if (load_a) open_reg[u] <= open;
-        end
-      end
-    end
-
-    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_allow_mc
-      assign q_allow[a*QUEUES+UC_QUEUES+:CLASSES] = {CLASSES{1'b1}};
-    end
-  endgenerate
-
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
   reg [MOD_PORTS*CLASSES*SLICE_W-1:0] free_ptr_reg;
   reg [CLASSES*IN_W-1:0] turn_reg;
-  reg [CLASSES-1:0] turn_moved_reg;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_vld;
   wire [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_idx;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_two;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_cred2;
   wire [MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_oms;
   wire [MOD_PORTS*CLASSES-1:0] free_vld;
-  wire [MOD_PORTS*CLASSES-1:0] free_hidden;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] free_idx;
   wire [MOD_PORTS*CLASSES-1:0] free_two;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_req;
@@ -337,19 +255,14 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*MODULES-1:0] after_oms;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] after_room;
 
+  genvar a;
   genvar p;
   generate
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_cand
       localparam integer AC = a * CLASSES;
       wire [CLASSES-1:0] turn;
       for (p = 0; p < CLASSES; p = p + 1) begin : g_turn
-        wire [MODULES-1:0] omset = mc_omset[(a*CLASSES+p)*MODULES+:MODULES];
-        wire [MODULES-1:0] room_two;
-        for (k = 0; k < MODULES; k = k + 1) begin : g_om
-          assign room_two[k] = sum_two[k*BANK_LOCS+MOD_PORTS*CLASSES+p];
-        end
-        assign turn[p] = turn_reg[p*IN_W+:IN_W] == a
-            && (!turn_moved_reg[p] || &(room_two | ~omset));
+        assign turn[p] = turn_reg[p*IN_W+:IN_W] == a;
       end
       flo_im_cand #(
           .MOD_PORTS(MOD_PORTS),
@@ -366,7 +279,6 @@ module flo_im_disp #(
           .q_free        (q_free[a*QUEUES+:QUEUES]),
           .q_held        (q_held[a*QUEUES+:QUEUES]),
           .q_avoid       (q_avoid[a*QUEUES+:QUEUES]),
-          .q_allow       (q_allow[a*QUEUES+:QUEUES]),
           .q_pin         (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
           .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
           .mc_after      (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
@@ -385,7 +297,6 @@ module flo_im_disp #(
           .pin_cred2_reg (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_oms_reg   (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
           .free_vld_reg  (free_vld[AC+:CLASSES]),
-          .free_hidden_reg(free_hidden[AC+:CLASSES]),
           .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
           .free_two_reg  (free_two[AC+:CLASSES]),
           .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
@@ -475,13 +386,6 @@ module flo_im_disp #(
       .idle_reg       (c_idle)
   );
 
-  // free queues hidden by the location offer, kept to stage d
-  reg [MOD_PORTS*CLASSES-1:0] hidden_reg;
-  always @(posedge clk) begin
-    if (rst) hidden_reg <= {MOD_PORTS * CLASSES{1'b0}};
-    else if (load_c) hidden_reg <= free_hidden;
-  end
-
   // stage d: write the tables and drive the grants
   reg [MOD_PORTS*HOLD_W-1:0] watch_reg;
   reg [MOD_PORTS*HOLD_W-1:0] watch_next;
@@ -557,12 +461,10 @@ module flo_im_disp #(
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
         end
 
-        // starvation bound of free queues, which also wait while their
-        // location is offered to another bank
+        // starvation bound of free queues
         for (c = 0; c < CLASSES; c = c + 1) begin
           wait_count = wait_reg[(b*CLASSES+c)*URGENT_W+:URGENT_W];
-          if (!c_fwait[b*CLASSES+c] && !hidden_reg[b*CLASSES+c])
-            wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = 0;
+          if (!c_fwait[b*CLASSES+c]) wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = 0;
           else if (wait_count != URGENT_SLOTS)
             wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
         end
@@ -636,11 +538,6 @@ module flo_im_disp #(
         if ((sent || (load_d && !waiting[holder])) && next_any) begin
           turn_next[p*IN_W+:IN_W] = next_idx;
         end
-      end
-
-      always @(posedge clk) begin
-        if (rst) turn_moved_reg[p] <= 1'b0;
-        else if (load_d) turn_moved_reg[p] <= turn_next[p*IN_W+:IN_W] != holder;
       end
     end
   endgenerate

@@ -19,7 +19,6 @@ module flo_im_queue #(
     input  wire [                                              CENTERS-1:0] resync,
     input  wire [                                              CENTERS-1:0] repair,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_nonempty,
-    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_occupied,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_two,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
@@ -157,7 +156,6 @@ module flo_im_queue #(
 
       // status of this bank, gathered before it joins the others
       wire [QUEUES-1:0] nonempty;
-      wire [QUEUES-1:0] occupied;
       wire [QUEUES-1:0] two;
       wire [QUEUES-1:0] free;
       wire [QUEUES-1:0] held;
@@ -225,7 +223,6 @@ module flo_im_queue #(
         end
 
         assign nonempty[q] = count_reg != 0;
-        assign occupied[q] = count_reg != 0 || enq;
         assign two[q] = count_reg > 1;
         assign free[q] = inflight_reg == 0;
         assign held[q] = held_reg;
@@ -237,7 +234,6 @@ module flo_im_queue #(
       end
 
       assign q_nonempty[a*QUEUES+:QUEUES] = nonempty;
-      assign q_occupied[a*QUEUES+:QUEUES] = occupied;
       assign q_two[a*QUEUES+:QUEUES] = two;
       assign q_free[a*QUEUES+:QUEUES] = free;
       assign q_held[a*QUEUES+:QUEUES] = held;

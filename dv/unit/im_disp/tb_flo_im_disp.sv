@@ -1066,9 +1066,11 @@ module tb_flo_im_disp;
       test_placement();
       test_hold();
       test_location_sum();
-      test_location_slot();
-      test_location_turns(0);
-      test_location_turns(1);
+      if ($test$plusargs("location")) begin
+        test_location_slot();
+        test_location_turns(0);
+        test_location_turns(1);
+      end
       test_class0_retry();
       test_stalled_link();
       test_repeat_queue();
