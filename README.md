@@ -371,23 +371,25 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| Some full-size runs are missing or predate the last RTL changes | A C(8,8,8) run needs 11 to 16 GB alone in the simulator and 20 to 40 minutes for 20,000 cycles under load, so each acceptance run took the build machine for its length. The unbalanced sweep at w = 0 to 0.75, and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and the summed CM cap and were not run again. |
+| No C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 85 minutes a line, one at a time. This session ran `pause_flows` (seed 150) on the RTL before the dispatcher's class-0 retry. The unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| A multicast burst slows a unicast flow of the same input beside paused pairs | Without pause, the multicast burst of port 0 in `pause_in_turn.multicast` slows the flow of 0.5 from port 0 to 914 of 1,000 cells, so the pause changes it by 9.4%. The figure stayed the same when multicast of one port went from half to full line rate, and the cause is not yet found. |
 | `flo_im_disp` misses 384 MHz at m = 12 and 16 | With `cm_enable` registered at its input it meets the clock at m = 8 with 43 ps to spare (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.1 GB), where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. The class-0 retry, which adds the kept class-0 requests to the pinned level of the second pass and a class-0 term to the choice of the granted queue in stage C, on the worst path above, and the offer of each unicast location to one bank, a register and a compare of the summed count read by stage A, have not been synthesized either. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
-| CI has not been timed on two cores | On eight cores `.ci/run` took 44 minutes and 3.5 hours of CPU time, so two cores need at least 104 minutes against the two-hour limit. No line has moved to `make test-long` for it yet. |
+| CI time | CI_TIME_ROW |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the wait of a bulk class for a positive deficit at the egress is not proved (`doc/formal.rst`). |
+| Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the dispatcher's progress is not proved. The wait of a bulk class at the egress is now proved by k-induction in refill rounds and cells per round (`egress_round`). A cover job shows that the 10-cycle bound reaches neither a location's cap (cycle 12) nor a queue's move between CMs (cycle 14) (`doc/formal.rst`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 71.5% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
-| The fence at line rate and pause isolation with random pairs miss by a little | The rate after a fence is 0.8595 of line rate at C(8,8,8) before the park cap, 0.739 at C(4,4,4) and 0.498 at C(2,2,2), against 7/8, 0.75 and 0.5. The fabric delivers about 0.96 of line rate at full load with every module in service, and the same share of what is left after a fence. With eight random pairs paused at C(8,8,8) the worst other flow changed by 1.172% against 1%. Whether that flow lost rate or only owed fewer cells at the window's end has not been measured at that size. At C(4,4,4) on seeds 141 and 142 the pause monitor (`dv/tests/README.rst`) found that the most changed flows owed at most 9 cells at the window's end in either run and waited no more on any resource with the pause, so none built a backlog, and their changes of 1 to 5 cells are changes of latency at the window's end (interface specification, Pause isolation). `pause_isolation.c444` changes in the same way, by 4 cells of 294. At w = 1 the slowest flow ran at 0.9425 of line rate at C(8,8,8) (0.99 required) before the dispatcher kept free queues off the links of other banks (S16 of `doc/design_review.rst`). With that rule every flow runs at 1.000 of line rate at C(4,4,4), C(4,5,4) and C(4,8,4), and the full-size line has not been run on it. After a fence the live IM links are busy in 99.5% of their slots, and the CM outputs lack a cell for their OM in 1.0% (C(4,4,4)), because the IMs place by their own load in each CM, not by the load of each CM-to-OM link. Both credit loops were measured at 14 and 12 cycles, within the credits of a location, so neither limits a single flow. |
+| The rate after a fence is judged at C(2,2,2) only | With both runs at load 1.0, the fenced rate 1,000 to 2,000 cycles after the request is FENCE222 of the unfenced rate at C(2,2,2) (`fence_line_rate.c222`, limit 0.5). At C(4,4,4) the ratio was 0.762 and 0.763 (limit 0.75) on the RTL with the location offer later taken back, but the cells inside the fabric of the unfenced run still grew by 0.45% and 0.229% of the offered cells over the 6,000 cycles from the request (limit 0.2%), so neither run was a measurement. The line now waits 25,000 cycles and judges 10,000 and has not been run. The C(8,8,8) line has not been run in this form (0.8595 of line rate in the single-run form before the IM park cap). |
+| Flows at w = 1 miss line rate | At w = 1 the slowest flow runs at 0.9425 of line rate at C(8,8,8) (before the registered caps and the spread rule) and 0.959 at C(4,4,4), against 0.99. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
+| The summed CM location cap can be passed within a slot | Queues of one location pinned to different CMs can all be granted in one slot and take the location up to n - 1 pool cells past `CM_LOC_CAP` (E4 of `doc/design_review.rst`). An offer of each location to one bank per slot near its cap held the cap, but lowered `uniform.c222` over steady windows to a worst seed of 0.9812 against 0.9894, so it was taken back. Its tests, `im_disp.location` and `pause_parked.together` (which keeps its flow at 0.000% change and fails by the assertion), are listed. |
+| A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
 | Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing failed the line-rate phase of `lost_return`, `contain_cm_om` and `ecc_double` at C(3,3,3) with other seeds. A build that also counted a backlogged pinned queue as stalled when its module lacked room for two cells while another had room made the hold fire, but the input modules then moved in step between the same two modules: three flows fell to 0.31 of line rate and `uniform` to 0.983, so it was not kept. Re-placement after a hold would have to spread the input modules apart. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
