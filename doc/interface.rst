@@ -651,7 +651,8 @@ module in service, not the line rate of its ports. It is measured with load
 one without, and the rate delivered from 1,000 to 2,000 cycles after the
 request must be at least (m - 1)/m of the unfenced rate over the same cycles.
 Below saturation the unfenced rate is the offered load, so such a run cannot
-show capacity.
+show capacity. A window of 1,000 cycles offers too few cells to be judged
+steady, so the unfenced run is judged over a longer span from the request.
 
 Internal interfaces
 -------------------
