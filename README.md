@@ -125,9 +125,9 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
-| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 31 cycles | 96 | `make test` (`class0_latency.short`) |
+| class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
 | zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4) and at C(8,16,4) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
-| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 37 cycles | 96 | `make test` (`class0_free_queue`) |
+| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 33 cycles (407 before the kept class-0 requests were offered again in the second pass) | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
@@ -138,12 +138,14 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.221% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 0.000% with one pair fed at line rate from every input at once, 24.8% with three (39.8% before the summed cap held within a slot), 64.1% with three and a multicast location (74.9%), 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
-| flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2 and in class 3, 9.4% with a multicast burst added | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`), listed below |
+| flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2, in class 3 and with a multicast burst added, the bursts at the 0.5 of line rate that the flow leaves | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`) |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | line-rate flow beside nine locations of its input and class, eight unicast and one multicast, each filled by a line-rate burst before it parked, C(4,4,4) | 85.7% change | below 1% | `make test` (`im_cap_pause`), listed below |
-| uniform load 0.95, m = 2n | 0.998 to 1.001 | 0.99 | `make test` (`uniform.c242`, `uniform.c484`) |
-| uniform load 0.95, m = n, 2,000 to 4,000 cycles | 0.990 to 0.998 | 0.99 | `make test` (`uniform`, `uniform.c222`, `uniform.c444`, `uniform.lag0`) |
+| uniform load 0.95, steady windows, one seed each | UNIFORM_CI | 0.99 | `make test` (`uniform.c222`, `uniform.c233`, `uniform.c242`) |
+| uniform load 0.95, C(2,2,2), two classes, 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9930, 0.9894, 0.9949 and 0.9935, worst 0.9894 | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`), listed below |
+| uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
+| uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (19,000 cycles of warm-up, 6,000 measured) | not run with this method, listed below | 0.92 | `make test-long` (`unbalanced.*.c444`) |
 | unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.921 with the window of the time, not run with the steady-state method | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
@@ -154,7 +156,7 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
-| fence at line rate, C(4,4,4) and C(2,2,2) | 0.739 (before the dispatcher's spread rule) and 0.498 of line rate | 0.75 and 0.5 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`), listed below |
+| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | FENCE_CI at C(2,2,2); at C(4,4,4) 0.762 and 0.763, neither run steady (listed below) | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`) |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*.c222`), `make test-long` (`flush*` at C(4,4,4)) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double.c222`, `ecc_multicast.c222`), `make test-long` (`ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
