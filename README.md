@@ -137,7 +137,7 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.361% worst pair change, 4 cells more with the pause and 4 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.221% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, 0.000% with one pair fed at line rate from every input at once, 24.8% with three (39.8% before the summed cap held within a slot), 64.1% with three and a multicast location (74.9%), 0.000% with one pair fed by multicast | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once (whose summed-cap assertion fails, listed below), 39.8% with three, 74.9% with three and a multicast location | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2, in class 3 and with a multicast burst added, the bursts at the 0.5 of line rate that the flow leaves | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`) |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
