@@ -168,10 +168,10 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.3% of branches (709 of 752), 32 of 32 cover points, 312 s with eight jobs, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 13 properties pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles and bulk-class turn within 2 other cells, and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 189 s with two jobs | | `make formal` (`doc/formal.rst`) |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.2% of branches (716 of 760), 32 of 32 cover points, 746 s beside the other targets on six cores, every checker bound | 90% | `make coverage` in a fresh clone |
+| formal proofs at C(2,2,2), two classes (egress four) | 13 jobs pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 337 s beside the other targets on six cores | | `make formal` (`doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
-| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, 602 s with two jobs | 30 rows, at most 2 waived | `make mutants JOBS=2` |
+| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | dispatcher read-ahead pipeline as built, enables registered at its input | no error, 259,151 states, 42 s | | `make model` (`disp_pipeline.m`) |
 
