@@ -71,7 +71,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-In the last fresh clone on eight cores, before the targets ran side by side, `.ci/run` passed in 44 minutes: lint, test (133 passed, with the eight listed known issues failing as listed), elab, coverage (94.7% of lines, 94.3% of branches, 32 of 32 cover points, 312 s), formal (13 jobs pass) and mutants (36 of 36 rows). It used 3.5 hours of CPU time and 12.7 GB at most, so on two cores it would take at least 104 minutes, inside the two-hour limit by a small margin. It has not been timed on two cores.
+At the start of this work, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 104 test lines, 103 passing and the seven listed known issues failing as listed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores did not finish in the time of this work (`dv/tests/README.rst`, listed below).
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
@@ -142,7 +142,7 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | line-rate flow beside nine locations of its input and class, eight unicast and one multicast, each filled by a line-rate burst before it parked, C(4,4,4) | 85.7% change | below 1% | `make test` (`im_cap_pause`), listed below |
-| uniform load 0.95, steady windows, one seed each | UNIFORM_CI | 0.99 | `make test` (`uniform.c222`, `uniform.c233`, `uniform.c242`) |
+| uniform load 0.95, steady windows, one seed each | 0.9930 at C(2,2,2) with two classes (seed 60, 20,000 cycles after 10,000), 1.0009 at C(2,3,2), 1.0015 at C(2,4,2) | 0.99 | `make test` (`uniform.c222`, `uniform.c233`, `uniform.c242`) |
 | uniform load 0.95, C(2,2,2), two classes, 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9930, 0.9894, 0.9949 and 0.9935, worst 0.9894 | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`), listed below |
 | uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
 | uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
@@ -156,7 +156,7 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
-| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | FENCE_CI at C(2,2,2); at C(4,4,4) 0.762 and 0.763, neither run steady (listed below) | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`) |
+| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.5201, 0.5136, 0.5345 and 0.5300 on seeds 144, 1, 2 and 3 at C(2,2,2) (fenced 0.496 to 0.500 of line rate), the unfenced run steady over 10,000 cycles from the request; at C(4,4,4) 0.762 and 0.763, neither run steady (listed below) | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444`) |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*.c222`), `make test-long` (`flush*` at C(4,4,4)) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double.c222`, `ecc_multicast.c222`), `make test-long` (`ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
@@ -382,13 +382,13 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
-| CI time | CI_TIME_ROW |
+| CI misses its time on two cores | The CI limit is two hours, and the aim is 30 minutes on eight cores and 75 on two. A fresh-clone `.ci/run` of the final RTL before its last test-list change took 35 minutes on six cores (beside a second `.ci/run` pinned to the other two) and 9,729 s of processor time, so two cores need at least 81 minutes. That run failed one line, `fence_line_rate.c222`, whose unfenced run changed by exactly the 0.2% limit over 6,000 cycles; the line now judges 10,000 cycles, and its four seeds pass. The run pinned to two cores had not finished when this was written (lint 1,003 s, formal 541 s and elab 170 s, then the tests). The largest costs are the top-level tests (about 7,000 s of processor time, of which the pause tests at C(4,4,4) take about 2,000 s and the listed known issues about 900 s), lint (about 1,000 s) and coverage (about 730 s). |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the dispatcher's progress is not proved. The wait of a bulk class at the egress is now proved by k-induction in refill rounds and cells per round (`egress_round`). A cover job shows that the 10-cycle bound reaches neither a location's cap (cycle 12) nor a queue's move between CMs (cycle 14) (`doc/formal.rst`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 71.5% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
-| The rate after a fence is judged at C(2,2,2) only | With both runs at load 1.0, the fenced rate 1,000 to 2,000 cycles after the request is FENCE222 of the unfenced rate at C(2,2,2) (`fence_line_rate.c222`, limit 0.5). At C(4,4,4) the ratio was 0.762 and 0.763 (limit 0.75) on the RTL with the location offer later taken back, but the cells inside the fabric of the unfenced run still grew by 0.45% and 0.229% of the offered cells over the 6,000 cycles from the request (limit 0.2%), so neither run was a measurement. The line now waits 25,000 cycles and judges 10,000 and has not been run. The C(8,8,8) line has not been run in this form (0.8595 of line rate in the single-run form before the IM park cap). |
+| The rate after a fence is judged at C(2,2,2) only | With both runs at load 1.0, the fenced rate 1,000 to 2,000 cycles after the request is 0.5136 to 0.5345 of the unfenced rate over four seeds at C(2,2,2) (`fence_line_rate.c222`, limit 0.5). At C(4,4,4) the ratio was 0.762 and 0.763 (limit 0.75) on the RTL with the location offer later taken back, but the cells inside the fabric of the unfenced run still grew by 0.45% and 0.229% of the offered cells over the 6,000 cycles from the request (limit 0.2%), so neither run was a measurement. The line now waits 25,000 cycles and judges 10,000 and has not been run. The C(8,8,8) line has not been run in this form (0.8595 of line rate in the single-run form before the IM park cap). |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow runs at 0.9425 of line rate at C(8,8,8) (before the registered caps and the spread rule) and 0.959 at C(4,4,4), against 0.99. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | The summed CM location cap can be passed within a slot | Queues of one location pinned to different CMs can all be granted in one slot and take the location up to n - 1 pool cells past `CM_LOC_CAP` (E4 of `doc/design_review.rst`). An offer of each location to one bank per slot near its cap held the cap, but lowered `uniform.c222` over steady windows to a worst seed of 0.9812 against 0.9894, so it was taken back. Its tests, `im_disp.location` and `pause_parked.together` (which keeps its flow at 0.000% change and fails by the assertion), are listed. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
