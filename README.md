@@ -71,7 +71,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-At the start of this work, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 104 test lines, 103 passing and the seven listed known issues failing as listed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores did not finish in the time of this work (`dv/tests/README.rst`, listed below).
+At the start of this work, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 104 test lines, 103 passing and the seven listed known issues failing as listed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores was stopped before it finished (`dv/tests/README.rst`, listed below).
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
@@ -105,10 +105,10 @@ parentheses ran that line of its list.
 (a) Measured on the RTL before the IM park cap, the summed CM cap and the
 registered CM caps of the dispatcher, and not run again since, for lack of
 machine time. (b) Measured before the dispatcher's registered CM caps, its
-spread rule, its class-0 retry and its location offer, with the window of
+spread rule and its class-0 retry, with the window of
 the time, before the steady-state method. (c) Measured with the pause
-monitor on the RTL before the dispatcher's class-0 retry and location offer,
-which change only the dispatcher. The worst flow delivered 1,531 cells with
+monitor on the RTL before the dispatcher's class-0 retry, which changes only
+the dispatcher. The worst flow delivered 1,531 cells with
 the pause against 1,517 without and owed 2 cells at the window's end against
 15, so it changed by latency at the window's end, not by rate. The earlier
 figure of 1.172% came from the RTL before the registered caps and the spread
@@ -373,7 +373,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| No C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 85 minutes a line, one at a time. This session ran `pause_flows` (seed 150) on the RTL before the dispatcher's class-0 retry. The unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
+| No C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 85 minutes a line, one at a time. The last full-size run was `pause_flows` (seed 150), on the RTL before the dispatcher's class-0 retry. The unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
@@ -382,7 +382,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
-| CI misses its time on two cores | The CI limit is two hours, and the aim is 30 minutes on eight cores and 75 on two. A fresh-clone `.ci/run` of the final RTL before its last test-list change took 35 minutes on six cores (beside a second `.ci/run` pinned to the other two) and 9,729 s of processor time, so two cores need at least 81 minutes. That run failed one line, `fence_line_rate.c222`, whose unfenced run changed by exactly the 0.2% limit over 6,000 cycles; the line now judges 10,000 cycles, and its four seeds pass. The run pinned to two cores had not finished when this was written (lint 1,003 s, formal 541 s and elab 170 s, then the tests). The largest costs are the top-level tests (about 7,000 s of processor time, of which the pause tests at C(4,4,4) take about 2,000 s and the listed known issues about 900 s), lint (about 1,000 s) and coverage (about 730 s). |
+| CI misses its time on two cores | The CI limit is two hours, and the aim is 30 minutes on eight cores and 75 on two. A fresh-clone `.ci/run` of the final RTL before its last test-list change took 35 minutes on six cores (beside a second `.ci/run` pinned to the other two) and 9,729 s of processor time, so two cores need at least 81 minutes. That run failed one line, `fence_line_rate.c222`, whose unfenced run changed by exactly the 0.2% limit over 6,000 cycles; the line now judges 10,000 cycles, and its four seeds pass. The run pinned to two cores was stopped in its tests, after lint (1,003 s), formal (541 s) and elab (170 s). The largest costs are the top-level tests (about 7,000 s of processor time, of which the pause tests at C(4,4,4) take about 2,000 s and the listed known issues about 900 s), lint (about 1,000 s) and coverage (about 730 s). |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. The dispatcher's credit and queue units are proved unbounded alone, with the resynchronization at the end of a fence, but not the matching pipeline between them, and its progress is not stated. The OM bank is proved unbounded in `make formal-induct`, which takes 24 minutes and stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn on the shared machine, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, the fence unit's wait for a drained module before it clears the counts is not proved, and the dispatcher's progress is not proved. The wait of a bulk class at the egress is now proved by k-induction in refill rounds and cells per round (`egress_round`). A cover job shows that the 10-cycle bound reaches neither a location's cap (cycle 12) nor a queue's move between CMs (cycle 14) (`doc/formal.rst`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 71.5% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
