@@ -638,7 +638,6 @@ now in the design or the reason for none, and the test or run that covers it.
      - The own-link and clear-link choice of the S16 placement sat in series
        after the free pick in stage A.
      - minor
-     - The placement was taken back. The dispatcher with the retry of S7
-       and the location offer of E4 met 384 MHz at m = 8 with 62 ps to
-       spare, and the offer was taken back as well.
+     - The placement was taken back. The shipped dispatcher, with the
+       retry of S7, meets 384 MHz at m = 8 with 29 ps to spare.
      - ``make synth SYN_TOP=flo_im_disp``
