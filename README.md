@@ -71,7 +71,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-At the start of this work, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 104 test lines, 103 passing and the seven listed known issues failing as listed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores was stopped before it finished (`dv/tests/README.rst`, listed below).
+Before the cuts described there, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 111 test lines, of which 103 passed, the seven listed known issues failed as listed and one failed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores was stopped before it finished (`dv/tests/README.rst`, listed below).
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, `doc/formal.rst`),
