@@ -17,20 +17,19 @@ VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
 all: ci
 
-# ci: the targets side by side, started in this order as slots free up. The
-# tests begin with their full-size lines, one at a time, and the other targets
-# need little memory, so they may run beside them. The wall-clock limits of the
-# proofs, the test lines and the mutant rows hold only while a job gets most of
-# a core, so below four jobs two targets run at once and the proofs one at a
-# time.
+# ci: every target at once, sharing JOBS job slots (scripts/slots.py), so the
+# machine never runs more jobs than JOBS and every wall-clock limit of a
+# proof, test line or mutant row counts from the moment its job has a core.
+# The tests begin with their full-size lines, one at a time, and the other
+# targets need little memory, so they may run beside them.
 CI_PARTS := test formal lint elab coverage mutants
-CI_NARROW = $(filter 1 2 3,$(JOBS))
-CI_PARALLEL = $(if $(CI_NARROW),2,4)
-CI_HALF = $(if $(filter 1,$(JOBS)),1,$(shell expr $(JOBS) / 2))
+SLOT := $(PYTHON) scripts/slots.py
 
 ci:
-	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci
-	@$(MAKE) --no-print-directory -k -O -j $(CI_PARALLEL) $(CI_PARTS:%=ci-%) || true
+	@rm -rf $(BUILD)/ci; mkdir -p $(BUILD)/ci/slots
+	@for slot in $$(seq $(JOBS)); do touch $(BUILD)/ci/slots/slot.$$slot; done
+	@FLO_SLOTS=$(abspath $(BUILD)/ci/slots) $(MAKE) --no-print-directory -k -O -j $(words $(CI_PARTS)) \
+	    $(CI_PARTS:%=ci-%) || true
 	@echo "ci results:"; status=0; \
 	for part in $(CI_PARTS); do \
 	    cat $(BUILD)/ci/$$part.result 2>/dev/null || echo "$$part: did not run"; \
@@ -41,8 +40,7 @@ ci:
 # stop the others
 ci-%:
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $* LINT_PARALLEL=2 FORMAL_PARALLEL=$(if $(CI_NARROW),1,2) \
-	    JOBS=$(if $(filter coverage mutants,$*),$(CI_HALF),$(JOBS)); then result=pass; else result=FAIL; fi; \
+	if $(MAKE) --no-print-directory $*; then result=pass; else result=FAIL; fi; \
 	echo "$*: $$result in $$(( $$(date +%s) - start )) s" | tee $(BUILD)/ci/$*.result
 
 # lint: both shipped builds in slang, the reduced one in Verilator, and every
@@ -58,12 +56,12 @@ LINT_PARALLEL ?= $(JOBS)
 lint-units:
 	@printf '%s\n' $(filter stats im_disp,$(LINT_UNITS)) $(filter-out stats im_disp,$(LINT_UNITS)) | xargs -P $(LINT_PARALLEL) -I{} sh -c \
 	    'echo "verilator lint flo_{} at default size"; \
-	     $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/{}/files.f --top-module flo_{}'
+	     $(SLOT) $(VERILATOR_LINT) -f rtl/common/files.f -f rtl/{}/files.f --top-module flo_{}'
 
 lint-top:
-	$(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
-	slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top
-	slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
+	$(SLOT) $(VERILATOR_LINT) -f $(TOP_LIST) --top-module flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
+	$(SLOT) slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top
+	$(SLOT) slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
 
 # test: unit and top-level lists, ci selection
 test:
@@ -75,24 +73,25 @@ test-long:
 	    --known dv/tests/known_issues.txt dv/tests/tests.txt
 
 # elab: whole design through synthesis's reader, no latch, loop or bad net
-elab: elab-top
+elab:
+	$(SLOT) $(MAKE) --no-print-directory elab-top
 
 # coverage: line and branch coverage of selected top-level tests in Verilator,
 # merged over the sizes of dv/coverage/runs.txt, with a goal of 90% each
 coverage:
 	$(PYTHON) scripts/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
-# formal: proofs at C(2,2,2), two at a time. Each job has its own time limit
-# in its .sby file, and anything but a pass, an undecided proof or a time-out
-# included, fails the target
+# formal: proofs at C(2,2,2). Each job has its own time limit in its .sby
+# file, and anything but a pass, an undecided proof or a time-out included,
+# fails the target
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
-FORMAL_PARALLEL ?= 2
+FORMAL_PARALLEL ?= $(JOBS)
 
 formal:
 	mkdir -p $(BUILD)/formal
 	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I{} sh -c ' \
 	    name=$$(basename {} .sby); \
-	    if sby -f --prefix $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; then \
+	    if $(SLOT) sby -f --prefix $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; then \
 	        grep -h "DONE" $(BUILD)/formal/$$name.log; \
 	    else \
 	        tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; \

@@ -128,28 +128,29 @@ run took 1,035 s and 305 s of CPU time. Every job passed except the CM bank's,
 which reached its 300 s limit in the eleventh of its 12 cycles and failed the
 target. Run again by itself under the same load, it passed in 68 s (59 s of
 CPU), which is the time given. The whole target therefore needs about five
-CPU-minutes, but its wall-clock limits leave little margin on a machine this
-busy. Each job has the
-time limit in its ``.sby`` file, and a job that runs past it fails the
-target. A bounded proof covers the given number of cycles from reset.
+CPU-minutes. Each job has the time limit in its ``.sby`` file, at least five
+times its time alone, and a job that runs past it fails the target. In
+``make ci`` a job's limit starts when it holds one of the job slots that the
+targets share, so its wall time is close to its CPU time. A bounded proof
+covers the given number of cycles from reset.
 
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
 ========================  =============  ============  ===============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    900 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    900 s
 CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
-class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    300 s
-bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    300 s
-DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    300 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    900 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    900 s
+DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    900 s
 return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    5 s     120 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    8 s     120 s
-credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    67 s    300 s
-in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    24 s    300 s
-CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    68 s    300 s
-IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    300 s
-OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   300 s
+credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    67 s    900 s
+in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induction, 2     pass    24 s    900 s
+CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    68 s    900 s
+IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    900 s
+OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   900 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
 
 The cell-store jobs of ``make formal`` are bounded. Their k-induction runs in

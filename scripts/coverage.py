@@ -17,6 +17,7 @@ import sys
 import time
 
 import run_tests
+import slots
 
 TESTS = "dv/tests/tests.txt"
 FILELIST = "dv/coverage/cov.f"
@@ -93,7 +94,7 @@ def build(size, folder, jobs):
     words += ["--Mdir", os.path.join(folder, "obj"), "-o", "../sim", "-j", str(jobs)]
     log = os.path.join(folder, "build.log")
     os.makedirs(folder, exist_ok=True)
-    with open(log, "w") as out:
+    with slots.held(jobs), open(log, "w") as out:
         code = subprocess.run(words, stdout=out, stderr=subprocess.STDOUT).returncode
     if code != 0:
         sys.exit(f"build of C({n},{m},{r}) with {c} classes failed, see {log}")
@@ -106,6 +107,11 @@ def run(test, folder):
     if os.path.exists(data):
         os.remove(data)
     words = [os.path.join(folder, "sim"), f"+verilator+coverage+file+{data}"] + test["plusargs"]
+    with slots.held():
+        return run_held(test, work, data, words)
+
+
+def run_held(test, work, data, words):
     start = time.time()
     try:
         with open(os.path.join(work, "sim.log"), "w") as out:
@@ -173,10 +179,16 @@ def main():
     rules = read_exclusions(args.exclusions)
     sizes = sorted({r["size"] for r in runs})
     folders = {s: os.path.join(args.build, "c" + "".join(s)) for s in sizes}
-    for size in [] if args.no_build else sizes:
-        build(size, folders[size], args.jobs)
-        print(f"built C({','.join(size[:3])}) with {size[3]} classes at {time.time() - started:.0f} s",
-              flush=True)
+    # the sizes build side by side, sharing the jobs
+    share = max(1, args.jobs // len(sizes))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(sizes)) as pool:
+        builds = {pool.submit(build, size, folders[size], share): size
+                  for size in ([] if args.no_build else sizes)}
+        for future in concurrent.futures.as_completed(builds):
+            future.result()
+            size = builds[future]
+            print(f"built C({','.join(size[:3])}) with {size[3]} classes at {time.time() - started:.0f} s",
+                  flush=True)
 
     failed = []
     files = []

@@ -29,6 +29,7 @@ import sys
 import time
 
 import run_tests
+import slots
 
 TABLE = "dv/mutants/mutants.tsv"
 UNITS = "dv/mutants/units.txt"
@@ -37,10 +38,11 @@ OPEN = "dv/mutants/open.txt"
 PROVED = "dv/mutants/equivalent.txt"
 PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
-ROW_LIMIT_S = 240
-# an equivalence proof takes up to a few minutes of CPU and shares the machine with the mutant runs
-PROOF_LIMIT_S = 600
-TARGET_LIMIT_S = 1200
+# limits count from the moment a job holds its slot, so they are wall time of
+# a job that has a core to itself, with a wide margin for a slower machine
+ROW_LIMIT_S = 600
+PROOF_LIMIT_S = 900
+TARGET_LIMIT_S = 3600
 WATCHDOG_MARGIN = 1000
 ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
 
@@ -202,7 +204,7 @@ def build_copy(row, build):
 def elaborates(folder):
     words = shlex.split(os.environ["FLO_ELAB"])
     words += [os.environ["FLO_ELAB_PARAM"] + f"{key}={value}" for key, value in ELAB_SIZE.items()]
-    with open(os.path.join(folder, "elab.log"), "w") as out:
+    with slots.held(), open(os.path.join(folder, "elab.log"), "w") as out:
         proc = subprocess.run(words, cwd=folder, stdout=out, stderr=subprocess.STDOUT)
     return proc.returncode == 0
 
@@ -243,7 +245,8 @@ def clean_run(test, build, deadline):
         if not os.path.exists(os.path.join(folder, name)):
             os.symlink(os.path.abspath(name), os.path.join(folder, name))
     try:
-        passed, end, _ = simulate(test, folder, None, max(1, deadline - time.time()))
+        with slots.held():
+            passed, end, _ = simulate(test, folder, None, max(1, min(ROW_LIMIT_S, deadline - time.time())))
     except subprocess.TimeoutExpired:
         return test["name"], None, "wall-clock limit reached"
     if not passed:
@@ -264,13 +267,14 @@ def run_row(row, build, tests, ends, deadline):
         return row, "FAIL", "test not in any list"
     # cycle watchdog: one and a half times the simulated time of the clean run
     limit = ends[row["test"]] * 3 // 2 + WATCHDOG_MARGIN
-    seconds = min(ROW_LIMIT_S, deadline - time.time())
-    if seconds <= 0:
-        return row, "FAIL", "not run, wall-clock limit of the target reached"
-    try:
-        passed, _, fired = simulate(test, folder, limit, seconds)
-    except subprocess.TimeoutExpired:
-        return row, "FAIL", "wall-clock time-out, not a kill"
+    with slots.held():
+        seconds = min(ROW_LIMIT_S, deadline - time.time())
+        if seconds <= 0:
+            return row, "FAIL", "not run, wall-clock limit of the target reached"
+        try:
+            passed, _, fired = simulate(test, folder, limit, seconds)
+        except subprocess.TimeoutExpired:
+            return row, "FAIL", "wall-clock time-out, not a kill"
     if fired:
         return row, "killed", f"killed by the cycle watchdog at {limit}"
     return row, ("survived" if passed else "killed"), "survived" if passed else "killed"
@@ -310,15 +314,16 @@ def prove(row, build, proof, deadline):
     with open(os.path.join(work, name), "w") as handle:
         handle.write(text)
     tool = "eqy" if name.endswith(".eqy") else "sby"
-    seconds = min(PROOF_LIMIT_S, deadline - time.time())
-    if seconds <= 0:
-        return row, "FAIL", "not run, wall-clock limit of the target reached"
-    try:
-        with open(os.path.join(work, "proof.log"), "w") as out:
-            proc = subprocess.run([tool, "-f", name], cwd=work, stdout=out,
-                                  stderr=subprocess.STDOUT, timeout=seconds)
-    except subprocess.TimeoutExpired:
-        return row, "FAIL", f"{tool} proof cut by the wall-clock limit, undecided"
+    with slots.held():
+        seconds = min(PROOF_LIMIT_S, deadline - time.time())
+        if seconds <= 0:
+            return row, "FAIL", "not run, wall-clock limit of the target reached"
+        try:
+            with open(os.path.join(work, "proof.log"), "w") as out:
+                proc = subprocess.run([tool, "-f", name], cwd=work, stdout=out,
+                                      stderr=subprocess.STDOUT, timeout=seconds)
+        except subprocess.TimeoutExpired:
+            return row, "FAIL", f"{tool} proof cut by the wall-clock limit, undecided"
     with open(os.path.join(work, "proof.log"), errors="replace") as handle:
         log = handle.read()
     done = "Successfully proved designs equivalent" if tool == "eqy" else "DONE (PASS, rc=0)"

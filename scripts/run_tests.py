@@ -15,7 +15,8 @@ A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
 the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone: the
 large ones run first, one after another, then the others, --jobs at a time and
 longest first by the wall times of --times. A large line also waits for any
-other runner's large line on the same machine to end.
+other runner's large line on the same machine to end. Every line holds a job
+slot of scripts/slots.py while it runs, and its time limit starts then.
 """
 
 import argparse
@@ -29,6 +30,8 @@ import subprocess
 import sys
 import tempfile
 import time
+
+import slots
 
 TOP_FILELIST = "dv/tb/tb.f"
 TOP_MODULE = "flo_tb"
@@ -158,7 +161,8 @@ def machine_slot(large):
 
 
 def run(test, build):
-    with machine_slot(test["large"]):
+    # a full-size build runs several threads, so it takes two job slots
+    with machine_slot(test["large"]), slots.held(2 if test["large"] else 1):
         return run_alone(test, build)
 
 

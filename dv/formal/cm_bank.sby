@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 12
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

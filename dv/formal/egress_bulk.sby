@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 16
-timeout 300
+timeout 900
 
 [engines]
 smtbmc yices

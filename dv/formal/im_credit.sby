@@ -1,7 +1,7 @@
 [options]
 mode prove
 depth 1
-timeout 300
+timeout 900
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 10
-timeout 600
+timeout 900
 
 [engines]
 smtbmc yices

@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 15
-timeout 300
+timeout 900
 
 [engines]
 abc bmc3

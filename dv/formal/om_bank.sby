@@ -1,7 +1,7 @@
 [options]
 mode bmc
 depth 16
-timeout 300
+timeout 900
 
 [engines]
 abc bmc3
