@@ -33,14 +33,16 @@ ci:
 	@echo "ci results:"; status=0; \
 	for part in $(CI_PARTS); do \
 	    cat $(BUILD)/ci/$$part.result 2>/dev/null || echo "$$part: did not run"; \
-	    grep -q ': pass' $(BUILD)/ci/$$part.result 2>/dev/null || status=1; \
+	    grep -q ': pass' $(BUILD)/ci/$$part.result 2>/dev/null && continue; \
+	    status=1; grep -a -E '^(FAIL|fail)|did not pass|[Ee]rror' $(BUILD)/ci/$$part.log 2>/dev/null | head -n 20; \
 	done; exit $$status
 
-# a part always succeeds and leaves its result, so that one failure does not
-# stop the others
+# a part always succeeds and leaves its result and log, so that one failure
+# does not stop the others, and the summary can repeat what failed
 ci-%:
 	@start=$$(date +%s); \
-	if $(MAKE) --no-print-directory $*; then result=pass; else result=FAIL; fi; \
+	if $(MAKE) --no-print-directory $* > $(BUILD)/ci/$*.log 2>&1; then result=pass; else result=FAIL; fi; \
+	cat $(BUILD)/ci/$*.log; \
 	echo "$*: $$result in $$(( $$(date +%s) - start )) s" | tee $(BUILD)/ci/$*.result
 
 # lint: both shipped builds in slang, the reduced one in Verilator, and every
