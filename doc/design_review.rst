@@ -457,10 +457,14 @@ now in the design or the reason for none, and the test or run that covers it.
        on CM 7. A class-2 flow from IM 0 to the eighth port of OM 1 finds no
        class share left in any CM and runs at about 11% of line rate.
      - serious
-     - CM multicast locations draw on a pool part of their own per class,
-       beside one CM per location. Not built: a build of both lost
-       throughput at m = n (known issues of the README), so the shipped CM
-       bank keeps its 72 cells and the dispatcher pins queues.
+     - Withdrawn. CM multicast locations were to draw on a pool part of
+       their own per class, beside one CM per location. A build of both
+       lost throughput at m = n, so both rules were withdrawn: the CM bank
+       keeps its 72 cells and the dispatcher pins queues, one CM per queue.
+       The case is now covered by the rule for flows beside parked pairs
+       of their row in the interface specification, which states when such
+       a flow keeps its rate at default sizes and what class share would
+       always keep it (19 cells against 9).
      - top-level test ``pause_parked.multicast`` at C(4,4,4) with three
        pairs and the multicast location, listed as failing
    * - D4
