@@ -91,7 +91,7 @@ parentheses ran that line of its list.
 |---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 0.923% worst flow change (seed 150), no loss or reordering (c) | below 1% | `make test-long` (`pause_flows`) |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.470% worst flow change (seed 150), no loss or reordering; every flow over 1% has the same cells delivered plus owed at the window's end in both runs (c) | below 1% | `make test-long` (`pause_flows`), listed below |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
@@ -107,18 +107,23 @@ registered CM caps of the dispatcher, and not run again since, for lack of
 machine time. (b) Measured before the dispatcher's registered CM caps, its
 spread rule and its class-0 retry, with the window of
 the time, before the steady-state method. (c) Measured with the pause
-monitor on the RTL before the dispatcher's class-0 retry, which changes only
-the dispatcher. The worst flow delivered 1,531 cells with
-the pause against 1,517 without and owed 2 cells at the window's end against
-15, so it changed by latency at the window's end, not by rate. The earlier
-figure of 1.172% came from the RTL before the registered caps and the spread
-rule. No row of this table has run on the shipped dispatcher, and the rows
-other than (c) not with the steady-state method either.
+monitor on the shipped RTL. The five flows that changed by more than 1%
+(1.009% to 1.470%, 1,400 to 1,550 cells each) delivered with the pause as
+many cells, counting those still owed at the window's end, as without it,
+within one cell. The worst, from port 61 to port 46 in class 3, delivered
+1,449 cells against 1,428 and owed 5 against 26 at the window's end. These
+flows changed by cells in flight at the window's end, up to 21 cells where 1%
+is 14, so by the resolution rule of the interface specification a window of
+20,000 cycles cannot resolve 1% for them. The same seed gave 0.923% on the RTL
+before the class-0 retry and 1.172% before the registered caps and the spread
+rule. No other row of this table has run on the shipped dispatcher, and none
+with the steady-state method.
 
 A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and about
-5 to 7 GB while it runs. The `pause_flows` run above, two runs of 22,000
-cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
-(`dv/tests/README.rst` has each run's time and memory).
+5 GB while it runs. The `pause_flows` run above, two runs of 22,000 cycles,
+took 94 minutes beside the CI runs and 13.1 GiB at most, and the simulator
+kept one of its four threads busy nearly all the time (`dv/tests/README.rst`
+has each run's time and memory).
 
 ### Reduced sizes
 
