@@ -108,7 +108,7 @@ machine time. (b) Measured before the dispatcher's registered CM caps, its
 spread rule and its class-0 retry, with the window of
 the time, before the steady-state method. (c) Measured with the pause
 monitor on the shipped RTL. The five flows that changed by more than 1%
-(1.009% to 1.470%, 1,400 to 1,550 cells each) delivered with the pause as
+(1.009% to 1.470%, 1,400 to 1,510 cells each) delivered with the pause as
 many cells, counting those still owed at the window's end, as without it,
 within one cell. The worst, from port 61 to port 46 in class 3, delivered
 1,449 cells against 1,428 and owed 5 against 26 at the window's end. These
