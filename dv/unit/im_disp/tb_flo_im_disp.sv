@@ -1047,6 +1047,8 @@ module tb_flo_im_disp;
           "%0d cells granted, %0d copies delivered", granted, delivered));
   endtask
 
+  `include "tb_flo_im_disp_model.svh"
+
   initial begin
     int failed;
     enq_vld = '0;
@@ -1055,8 +1057,10 @@ module tb_flo_im_disp;
     enq_omset = '0;
     ret_payload = '0;
     errors = 0;
-    // the directed tests name ports and classes that odd sizes lack
-    if (!$test$plusargs("random")) begin
+    if ($test$plusargs("model")) begin
+      test_model_hits();
+    end else if (!$test$plusargs("random")) begin
+      // the directed tests name ports and classes that odd sizes lack
       test_zero_load();
       test_return_latency();
       test_line_rate();
@@ -1078,7 +1082,7 @@ module tb_flo_im_disp;
       test_fence();
     end
     // the larger builds run the directed tests only, to keep the run short
-    if (!$test$plusargs("directed")) begin
+    if (!$test$plusargs("directed") && !$test$plusargs("model")) begin
       test_random(0, 3000, 0);
       test_random(1, 3000, 20);
     end
