@@ -1059,6 +1059,7 @@ module tb_flo_im_disp;
     errors = 0;
     if ($test$plusargs("model")) begin
       test_model_hits();
+      test_model_count();
     end else if (!$test$plusargs("random")) begin
       // the directed tests name ports and classes that odd sizes lack
       test_zero_load();

@@ -37,3 +37,68 @@
           "free class-0 cell of bank 0 queue %0d with one credit, in at cycle %0d, granted at cycle %0d, waited %0d cycles beside two bulk flows, at most %0d allowed",
           free_q, arrived, granted_at, wait_seen, bound));
   endtask
+
+  // Bank 0 keeps a pinned class-0 backlog on CM 0 and has two free class-0
+  // queues, for port 1 and for a port of output module 1, which the round
+  // robin offers in turn. Bank 2 has parked the location of port 1 at its
+  // summed cap on CM 2, so that queue has credit for one cell on CMs 0 and 1,
+  // which the matching in stage D writes in every slot (bank 0 on CM 0 and a
+  // class-3 backlog of bank 1 on CM 1), and each of its offers is dropped.
+  // Those slots clear the wait count of the class, so the other free queue,
+  // which has credit and loses its bank to the pinned backlog whenever it is
+  // offered, never turns urgent. With +control the queue for port 1 is left
+  // out and the other one must turn urgent.
+  task automatic test_model_count();
+    int pin_q;
+    int full_q;
+    int free_q;
+    int bulk;
+    int bound;
+    int wait_seen;
+    bit control;
+    reset_dut();
+    control = $test$plusargs("control");
+    pin_q = uc(0, 0);
+    full_q = uc(1, 0);
+    free_q = uc(MOD_PORTS + 1, 0);
+    bulk = uc(2, CLASSES - 1);
+    bound = 2 * dut.URGENT_SLOTS + 20;
+
+    // location of port 1 at its summed cap on CM 2
+    for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 2;
+    om_stop[2][0] = 1'b1;
+    run(12);
+    for (int i = 0; i <= cap_of(cm_loc_cap); i++) offer(2, full_q);
+    run(4 * CM_CLASS_SHARE + 30);
+
+    // bulk of bank 1 on CM 1
+    for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 1;
+    run(12);
+    for (int i = 0; i < 20; i++) offer(1, bulk);
+    run(40);
+
+    // backlog of bank 0 on CM 0, held while CM 0 sends nothing
+    for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 0;
+    svc_percent[0] = 0;
+    run(12);
+    for (int i = 0; i < 30; i++) offer(0, pin_q);
+    run(60);
+
+    // both flows at line rate, then the two free cells
+    enable_req[1] = 1'b1;
+    svc_percent[0] = 100;
+    for (int i = 0; i < 400; i++) begin
+      if (i == 10 && !control) offer(0, full_q);
+      if (i == 11) offer(0, free_q);
+      offer(0, pin_q);
+      offer(1, bulk);
+    end
+    run(2 * bound + 80);
+    wait_seen = max_wait[0][free_q];
+    check("model_count", wait_seen <= bound, $sformatf(
+          "free class-0 queue %0d of bank 0 with credit waited %0d cycles beside a pinned backlog, pinned on CM %0d, with queue %0d %s, at most %0d allowed",
+          free_q, wait_seen, pinned[0][pin_q], full_q, control ? "left out" : "offered in turn", bound));
+    om_stop[2][0] = 1'b0;
+    for (int j = 0; j < CENTERS; j++) enable_req[j] = 1'b1;
+    drain(4000);
+  endtask
