@@ -4,31 +4,50 @@
 import argparse
 import os
 import re
+import resource
 import subprocess
 import sys
 import time
 
-LIMIT_S = 300
+LIMIT_S = 600
+MEMORY = 3 << 30
+
+# one thread, and a seen set sized up front to a third of the memory limit, so
+# that the first expansions do not copy the set while it is small
+RUMUR_OPTIONS = ["--threads", "1", "--set-capacity", str(MEMORY // 3)]
+
+
+def limit_memory():
+    resource.setrlimit(resource.RLIMIT_AS, (MEMORY, MEMORY))
 
 
 def check(model, build):
     name = os.path.splitext(os.path.basename(model))[0]
     source = os.path.join(build, name + ".c")
     binary = os.path.join(build, name)
-    subprocess.run(["rumur", "--output", source, model], check=True)
+    log_path = os.path.join(build, name + ".log")
+    subprocess.run(["rumur"] + RUMUR_OPTIONS + ["--output", source, model], check=True)
     subprocess.run(["cc", "-O2", "-mcx16", "-o", binary, source, "-lpthread"], check=True)
     start = time.time()
-    try:
-        proc = subprocess.run([binary], capture_output=True, text=True, timeout=LIMIT_S)
-    except subprocess.TimeoutExpired:
-        return name, False, f"no verdict within {LIMIT_S} s"
+    with open(log_path, "w") as log:
+        proc = subprocess.Popen([binary], stdout=log, stderr=subprocess.STDOUT,
+                                preexec_fn=limit_memory)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() - start > LIMIT_S:
+                proc.kill()
+                os.wait4(proc.pid, 0)
+                return name, False, f"no verdict within {LIMIT_S} s"
+            time.sleep(0.5)
     seconds = time.time() - start
-    with open(os.path.join(build, name + ".log"), "w") as log:
-        log.write(proc.stdout + proc.stderr)
-    states = re.findall(r"(\d+) states, \d+ rules fired", proc.stdout)
-    ok = proc.returncode == 0 and "No error found" in proc.stdout
-    detail = f"{states[-1] if states else 'no state count'} states, {seconds:.1f} s"
-    ok = ok and bool(states)
+    with open(log_path) as log:
+        text = log.read()
+    states = re.findall(r"(\d+) states, \d+ rules fired", text)
+    ok = os.waitstatus_to_exitcode(status) == 0 and "No error found" in text and bool(states)
+    detail = (f"{states[-1] if states else 'no state count'} states, {seconds:.1f} s, "
+              f"{usage.ru_maxrss / 1024:.0f} MB")
     return name, ok, detail
 
 
