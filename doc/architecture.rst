@@ -540,8 +540,30 @@ parameter, so the r dispatchers are one module for the simulator, lint and
 synthesis.
 
 The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``,
-``make model``) with one IM of two banks, two CMs, one port and one class, and
-CM 1 fenced at any cycle. It leaves out multicast, the second pass, the pool
-shared between locations, the summed cap, the links and the hold rule, which was cut to keep the run under
-five minutes. With the enables behind their input register it
-finds no error in 259,151 states, in 42 s.
+``make model``) with one IM of two banks, two CMs, two classes and one OM.
+Bank 0 holds two class-0 queues, one of them with a location that takes a
+single cell, and bank 1 holds a class-1 queue. Both passes, the retry, the
+correction and the urgent claims follow the RTL. The model checks credit,
+placement on one CM, the correction and progress, and it checks the retry as
+a bound: a class-0 queue that stage A finds with a cell and credit is granted
+in the matching of at most ``URGENT_SLOTS`` + 3 such slots, with
+``URGENT_SLOTS`` at 1. It leaves out multicast, the fence, the hold rule, the
+pool shared between locations, the summed cap and the links, and a return
+takes one cycle.
+
+The bound does not hold, and the dispatcher unit line ``im_disp.model``
+reproduces both ways in which it fails at m = 4 (a known issue). The wait
+count of the urgent rule is kept per bank and class and counts only slots with
+a confirmed free request, so any slot in which the correction drops the
+offered free queue clears it. A free class-0 queue whose location has credit
+for one cell is dropped on every link on which the matching in stage D writes
+its OM, because the correction then asks for credit for two cells, so under
+traffic that writes that OM on all its links it is never granted
+(``model_hits``). A free class-0 queue with credit that loses its bank to a
+pinned queue whenever it is offered never turns urgent while the round robin
+offers such a dropped queue in between (``model_count``).
+
+``make model`` stops at the first counterexample, after 248,565 states, in
+48 s and 35 MB. With the bound taken out, the model explored about 970,000
+states in ten minutes on a shared core, and the proof of the liveness
+property, which was then left with 939,694 states, did not finish.
