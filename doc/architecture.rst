@@ -564,6 +564,8 @@ pinned queue whenever it is offered never turns urgent while the round robin
 offers such a dropped queue in between (``model_count``).
 
 ``make model`` stops at the first counterexample, after 248,565 states, in
-48 s and 35 MB. With the bound taken out, the model explored about 970,000
-states in ten minutes on a shared core, and the proof of the liveness
-property, which was then left with 939,694 states, did not finish.
+48 s and 35 MB. With the bound taken out, the model explored all of its
+states, between 960,000 and 970,000, in about 610 s on a shared core with no
+error in credit, placement or the correction. The proof of the liveness
+property was then left with 939,694 states and was stopped unfinished, so
+progress is not shown for this model.
