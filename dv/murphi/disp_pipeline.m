@@ -20,12 +20,12 @@
 -- between locations and the summed cap (each location has a cap of its own),
 -- and the links, which are taken as zero latency because every link of a
 -- stage has the same latency. A return reaches the dispatcher one cycle after
--- its cell leaves, not two, to keep the run under ten minutes, and a cell can
--- leave in either cycle of a slot, so returns still land in both phases. A
--- center module sends the head cell of any of its locations, one per slot, or
--- none. Progress is checked as a liveness property (a state with every queue
--- empty stays reachable), not as a bound, because the center modules may hold
--- a cell for ever. The retry is checked as a bound on one class-0 queue per
+-- its cell leaves, not two, to keep the run short, and a cell can leave in
+-- either cycle of a slot, so returns still land in both phases. A center
+-- module sends the head cell of any of its locations, one per slot, or none.
+-- Progress is checked as a liveness property (a state with every queue empty
+-- stays reachable), not as a bound, because the center modules may hold a
+-- cell for ever. The retry is checked as a bound on one class-0 queue per
 -- start state: a queue that stage A finds with a cell and credit on a link it
 -- may use is granted in the matching of at most LATE_SLOTS such slots. The
 -- urgent count saturates at URGENT_SLOTS, 1 here against 64 in the design.
