@@ -564,8 +564,7 @@ pinned queue whenever it is offered never turns urgent while the round robin
 offers such a dropped queue in between (``model_count``).
 
 ``make model`` stops at the first counterexample, after 248,565 states, in
-48 s and 35 MB. With the bound taken out, the model explored all of its
-states, between 960,000 and 970,000, in about 610 s on a shared core with no
-error in credit, placement or the correction. The proof of the liveness
-property was then left with 939,694 states and was stopped unfinished, so
-progress is not shown for this model.
+48 s and 35 MB. With the bound taken out, the model finds no error, progress
+included, in 968,925 states, in 1,090 s on a core shared with other jobs
+(about 570 s of processor time) and 79 MB. More than half of that run is the
+proof of the liveness property.

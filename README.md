@@ -173,7 +173,7 @@ cycles on two threads, took 85 minutes beside other jobs and 6.9 GB at most
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline as built, two classes and the class-0 retry | the class-0 bound fails after 248,565 states, 48 s, 35 MB, reproduced by `im_disp.model` (known issue); without the bound, no error in credit, placement or the correction over all of 960,000 to 970,000 states in about 610 s, and a liveness proof stopped unfinished | | `make model` (`disp_pipeline.m`) |
+| dispatcher read-ahead pipeline as built, two classes and the class-0 retry | the class-0 bound fails after 248,565 states, 48 s, 35 MB, reproduced by `im_disp.model` (known issue); without the bound, no error in 968,925 states, 1,090 s on a shared core (about 570 s of processor time), 79 MB | | `make model` (`disp_pipeline.m`) |
 
 ### Synthesis
 
