@@ -566,5 +566,5 @@ offers such a dropped queue in between (``model_count``).
 ``make model`` stops at the first counterexample, after 248,565 states, in
 48 s and 35 MB. With the bound taken out, the model finds no error, progress
 included, in 968,925 states, in 1,090 s on a core shared with other jobs
-(about 570 s of processor time) and 79 MB. More than half of that run is the
-proof of the liveness property.
+(about 570 s of processor time) and 79 MB, of which the proof of the
+liveness property after the search takes about 480 s.
