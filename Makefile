@@ -98,11 +98,10 @@ formal:
 	        tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; \
 	    fi'
 
-# formal-induct: k-induction of the three cell stores with their shadow
-# invariants, and the cycles the dispatcher's bound must reach, outside ci for
-# its run time. Each store job proves its four groups of invariants one after
-# the other, with two solvers side by side, and anything but a pass fails the
-# target
+# formal-induct: k-induction of the three cell stores and the dispatcher with
+# their shadow invariants, and the cycles the dispatcher's bound must reach,
+# outside ci for its run time. Each job proves its groups of invariants one
+# after the other, and anything but a pass fails the target
 formal-induct:
 	mkdir -p $(BUILD)/formal-induct
 	@for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \

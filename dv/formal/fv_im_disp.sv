@@ -2,7 +2,8 @@ module fv_im_disp #(
     parameter int MOD_PORTS = 2,
     parameter int CENTERS = 2,
     parameter int MODULES = 2,
-    parameter int CLASSES = 2
+    parameter int CLASSES = 2,
+    parameter int INV_GROUP = -1
 ) (
     input logic clk,
     input logic [MOD_PORTS-1:0] enq_vld,
@@ -160,41 +161,76 @@ module fv_im_disp #(
     return total;
   endfunction
 
+  // Every invariant is a flag first. The bounded job asserts them all, and
+  // each induction job asserts one group and assumes every group in the
+  // cycle before, which together make the induction step of the conjunction.
+  logic [CENTERS-1:0][MODULES-1:0][BANK_LOCS-1:0] count_ok;
+  logic [CENTERS-1:0][MODULES-1:0] pool_ok;
+  logic [MOD_PORTS-1:0][QUEUES-1:0] queue_ok;
+  logic [CENTERS-1:0] load_ok;
+  logic [MOD_PORTS-1:0][CLASSES-1:0] member_ok;
+  logic [MOD_PORTS-1:0] grant_ok;
+  logic fatal_ok;
+
+  // counts of the credit and queue units
+  localparam int USED_W = $clog2(CM_CLASS_SHARE + 2);
+  localparam int BANK_W = $clog2(BANK_LOCS + CM_POOL + 2);
+  localparam int COUNT_W = $clog2(IM_CLASS_SHARE + 3);
+  localparam int INFLIGHT_W = $clog2(MODULES * (CM_CLASS_SHARE + 2) + 1);
+
+  logic [USED_W-1:0] used[CENTERS][MODULES][BANK_LOCS];
+  logic [7:0] pool_used[CENTERS][MODULES];
+  logic [CLS_W-1:0] class_used[CENTERS][MODULES][CLASSES];
+  logic [COUNT_W-1:0] queue_count[MOD_PORTS][QUEUES];
+  logic [INFLIGHT_W-1:0] queue_inflight[MOD_PORTS][QUEUES];
+  logic [CM_W-1:0] queue_pin[MOD_PORTS][QUEUES];
+
+  for (genvar j = 0; j < CENTERS; j++) begin : g_used_cm
+    for (genvar o = 0; o < MODULES; o++) begin : g_used_om
+      assign pool_used[j][o] = 8'(u_disp.u_credit.g_cm[j].g_om[o].pool_reg);
+      for (genvar p = 0; p < CLASSES; p++) begin : g_used_class
+        assign class_used[j][o][p] = u_disp.u_credit.g_cm[j].g_om[o].cls_reg[p*CLS_W+:CLS_W];
+      end
+      for (genvar l = 0; l < BANK_LOCS; l++) begin : g_used_loc
+        assign used[j][o][l] = u_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg;
+      end
+    end
+  end
+
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_state_bank
+    for (genvar q = 0; q < QUEUES; q++) begin : g_state_queue
+      assign queue_count[a][q] = u_disp.u_queue.g_bank[a].g_queue[q].count_reg;
+      assign queue_inflight[a][q] = u_disp.u_queue.g_bank[a].g_queue[q].inflight_reg;
+      assign queue_pin[a][q] = u_disp.u_queue.g_bank[a].g_queue[q].pin_reg;
+    end
+  end
+
   // credit counters are exact and within capacity
   for (genvar j = 0; j < CENTERS; j++) begin : g_cm
     for (genvar o = 0; o < MODULES; o++) begin : g_om
-      logic [7:0] pool;
-      logic [7:0] class_pool[CLASSES];
-
-      always_comb begin
-        pool = '0;
-        for (int p = 0; p < CLASSES; p++) class_pool[p] = '0;
-        for (int l = 0; l < BANK_LOCS; l++) begin
-          if (location_cells(j, o, l) > 1) begin
-            pool += location_cells(j, o, l) - 1;
-            class_pool[l%CLASSES] += location_cells(j, o, l) - 1;
-          end
-        end
-      end
-
       for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
-        always_comb begin
-          if (!rst) begin
-            a_count : assert (u_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg
-                == location_cells(j, o, l));
-            a_loc_room : assert (location_cells(j, o, l) <= 1 + u_disp.u_credit.loc_cap);
-          end
-        end
+        assign count_ok[j][o][l] = u_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg
+            == location_cells(j, o, l) && location_cells(j, o, l) <= 1 + u_disp.u_credit.loc_cap;
       end
 
+      // pool counts against the location counts, which count_ok ties to the
+      // shadow, because a sum over the shadow is far harder for the solver
       always_comb begin
-        if (!rst) begin
-          a_pool : assert (u_disp.u_credit.g_cm[j].g_om[o].pool_reg == pool);
-          a_pool_room : assert (pool <= CM_POOL);
-          for (int p = 0; p < CLASSES; p++) begin
-            assert (u_disp.u_credit.g_cm[j].g_om[o].cls_reg[p*CLS_W+:CLS_W] == class_pool[p]);
-            assert (class_pool[p] <= u_disp.u_credit.class_cap[p*CAP_W+:CAP_W]);
+        automatic logic [7:0] held = '0;
+        automatic logic [7:0] class_held[CLASSES];
+        for (int p = 0; p < CLASSES; p++) class_held[p] = '0;
+        for (int l = 0; l < BANK_LOCS; l++) begin
+          automatic logic [7:0] cells = 8'(used[j][o][l]);
+          if (cells > 1) begin
+            held += cells - 1;
+            class_held[l%CLASSES] += cells - 1;
           end
+        end
+        pool_ok[j][o] = u_disp.u_credit.g_cm[j].g_om[o].pool_reg == held && held <= CM_POOL;
+        for (int p = 0; p < CLASSES; p++) begin
+          if (u_disp.u_credit.g_cm[j].g_om[o].cls_reg[p*CLS_W+:CLS_W] != class_held[p]
+              || class_held[p] > u_disp.u_credit.class_cap[p*CAP_W+:CAP_W])
+            pool_ok[j][o] = 1'b0;
         end
       end
     end
@@ -216,32 +252,49 @@ module fv_im_disp #(
       end
 
       always_comb begin
-        if (!rst) begin
-          a_stored : assert (u_disp.u_queue.g_bank[a].g_queue[q].count_reg == stored[a][q]);
-          a_inflight : assert (u_disp.u_queue.g_bank[a].g_queue[q].inflight_reg == total);
+        queue_ok[a][q] = u_disp.u_queue.g_bank[a].g_queue[q].count_reg == stored[a][q]
+            && u_disp.u_queue.g_bank[a].g_queue[q].inflight_reg == total;
+        for (int j = 0; j < CENTERS; j++) begin
+          if (in_cm[j] != 0 && u_disp.u_queue.g_bank[a].g_queue[q].pin_reg != j)
+            queue_ok[a][q] = 1'b0;
+        end
+`ifdef INDUCTION
+        // copies of a unicast queue sit only at its own output module, and a
+        // queue holds at most its share
+        if (stored[a][q] > COUNT_MAX) queue_ok[a][q] = 1'b0;
+        if (q < UC_QUEUES) begin
           for (int j = 0; j < CENTERS; j++) begin
-            assert (in_cm[j] == 0 || u_disp.u_queue.g_bank[a].g_queue[q].pin_reg == j);
+            for (int o = 0; o < MODULES; o++) begin
+              if (o != (q / CLASSES) / MOD_PORTS && copies[a][q][j][o] != 0) queue_ok[a][q] = 1'b0;
+            end
           end
         end
+`endif
       end
     end
   end
 
-  always_comb begin
-    if (!rst) a_no_fatal : assert (!fatal && !u_disp.queue_fatal && !u_disp.credit_fatal);
-  end
+  assign fatal_ok = !fatal && !u_disp.queue_fatal && !u_disp.credit_fatal;
 
   // load per center module and the multicast member FIFOs follow the shadow
+  // The load of a module is stated through the hint count of each of its
+  // crosspoint banks, so that each induction step adds few terms.
   for (genvar j = 0; j < CENTERS; j++) begin : g_load
     logic [7:0] cells;
+    logic [MODULES-1:0] bank_ok;
+    for (genvar o = 0; o < MODULES; o++) begin : g_om
+      logic [7:0] bank_cells;
+      always_comb begin
+        bank_cells = '0;
+        for (int l = 0; l < BANK_LOCS; l++) bank_cells += 8'(used[j][o][l]);
+      end
+      assign bank_ok[o] = 8'(u_disp.u_credit.g_cm[j].g_om[o].bank_reg) == bank_cells;
+    end
     always_comb begin
       cells = '0;
-      for (int a = 0; a < MOD_PORTS; a++)
-      for (int q = 0; q < QUEUES; q++) for (int o = 0; o < MODULES; o++) cells += copies[a][q][j][o];
+      for (int o = 0; o < MODULES; o++) cells += 8'(u_disp.u_credit.bank_count[(j*MODULES+o)*BANK_W+:BANK_W]);
     end
-    always_comb begin
-      if (!rst) a_load : assert (u_disp.u_credit.g_cm[j].load_reg == cells);
-    end
+    assign load_ok[j] = &bank_ok && u_disp.u_credit.g_cm[j].load_reg == 16'(cells);
   end
 
   // a grant in stage d names the output modules of its own queue
@@ -251,36 +304,260 @@ module fv_im_disp #(
     wire [CLASS_W-1:0] cls = u_disp.c_class[b*CLASS_W+:CLASS_W];
     wire [MODULES-1:0] oms = u_disp.c_oms[b*MODULES+:MODULES];
     always_comb begin
-      if (!rst && u_disp.take_vld[b]) begin
-        a_grant_cell : assert (stored[b][u_disp.take_queue[b*QUEUE_W+:QUEUE_W]] != 0);
+      grant_ok[b] = 1'b1;
+      if (u_disp.take_vld[b] && stored[b][u_disp.take_queue[b*QUEUE_W+:QUEUE_W]] == 0)
+        grant_ok[b] = 1'b0;
+      if (u_disp.phase_reg == PHASE_READ && u_disp.c_vld[b]) begin
+        if (idx > PORTS) grant_ok[b] = 1'b0;
+        else if (idx == PORTS) begin
+          if (oms != u_disp.mc_omset[(b*CLASSES+cls)*MODULES+:MODULES]) grant_ok[b] = 1'b0;
+        end else if (oms != MODULES'(1) << (idx / MOD_PORTS)) grant_ok[b] = 1'b0;
       end
-      if (!rst && u_disp.phase_reg == PHASE_READ && u_disp.c_vld[b]) begin
-        a_grant_index : assert (idx <= PORTS);
-        if (idx == PORTS) begin
-          a_grant_members : assert (oms == u_disp.mc_omset[(b*CLASSES+cls)*MODULES+:MODULES]);
-        end else begin
-          a_grant_module : assert (oms == MODULES'(1) << (idx / MOD_PORTS));
+    end
+  end
+
+  // member sets kept per multicast queue, and the cell after the head one
+  // entry on, with the ring distance taken without a modulo
+  localparam int OMSET_DEPTH = IM_CLASS_SHARE + 1;
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_members
+    for (genvar p = 0; p < CLASSES; p++) begin : g_class
+      wire [7:0] wr = 8'(u_disp.u_queue.g_bank[a].g_omset[p].wr_ptr_reg);
+      wire [7:0] rd = 8'(u_disp.u_queue.g_bank[a].g_omset[p].rd_ptr_reg);
+      wire [7:0] after = 8'(u_disp.u_queue.g_bank[a].g_omset[p].after_ptr_reg);
+      wire [7:0] held = wr >= rd ? wr - rd : wr + 8'(OMSET_DEPTH) - rd;
+      wire [7:0] cells = stored[a][UC_QUEUES+p];
+      assign member_ok[a][p] = wr < OMSET_DEPTH && rd < OMSET_DEPTH
+          && (held == cells || (cells == OMSET_DEPTH && held == 0))
+          && after == (rd == OMSET_DEPTH - 1 ? 8'd0 : rd + 8'd1);
+    end
+  end
+
+`ifdef INDUCTION
+  // Room of every grant in the matching pipeline. Stage a reads the room
+  // flags in a write cycle and the grant is charged three cycles later, with
+  // the grant of the slot before charged in between. Room is stated per CM
+  // bank, without the summed cap of a location over the CMs, which the
+  // dispatcher may pass by design.
+
+  function automatic int queue_at(int idx, int cls);
+    return idx == PORTS ? UC_QUEUES + cls : idx * CLASSES + cls;
+  endfunction
+
+  function automatic int location_at(int idx, int cls);
+    return idx == PORTS ? MOD_PORTS * CLASSES + cls : (idx % MOD_PORTS) * CLASSES + cls;
+  endfunction
+
+  // output modules of the head cell of a queue
+  function automatic logic [MODULES-1:0] modules_at(int a, int idx, int cls);
+    if (idx == PORTS) return u_disp.mc_omset[(a*CLASSES+cls)*MODULES+:MODULES];
+    return MODULES'(1) << (idx / MOD_PORTS);
+  endfunction
+
+  // room in one CM bank location for one or two more cells
+  function automatic logic bank_room(int j, int o, int l, int cells);
+    int count = used[j][o][l];
+    int cls = l % CLASSES;
+    int loc_cap = u_disp.u_credit.loc_cap;
+    int class_cap = u_disp.u_credit.class_cap[cls*CAP_W+:CAP_W];
+    if (cells == 1 && count == 0) return 1'b1;
+    return count + cells - 1 <= loc_cap && pool_used[j][o] + cells - 1 < CM_POOL
+        && class_used[j][o][cls] + cells - 1 < class_cap;
+  endfunction
+
+  function automatic logic cell_room(int j, int idx, int cls, logic [MODULES-1:0] oms, int cells);
+    logic ok = 1'b1;
+    for (int o = 0; o < MODULES; o++) begin
+      if (oms[o] && !bank_room(j, o, location_at(idx, cls), cells)) ok = 1'b0;
+    end
+    return ok;
+  endfunction
+
+  wire read_phase = u_disp.phase_reg == PHASE_READ;
+
+  // registered caps follow the held cap inputs, and the load rank is cleared
+  // by reset and a permutation once loaded
+  function automatic int clamp(int cap);
+    return cap > CM_CLASS_SHARE ? CM_CLASS_SHARE : cap;
+  endfunction
+
+  logic setup_ok;
+  always_comb begin
+    automatic logic [CENTERS-1:0] column = '0;
+    automatic logic rank_ok = 1'b1;
+    setup_ok = u_disp.u_credit.loc_cap == clamp(cm_loc_cap);
+    for (int p = 0; p < CLASSES; p++) begin
+      if (u_disp.u_credit.class_cap[p*CAP_W+:CAP_W] != clamp(cm_class_cap[p*9+:9])) setup_ok = 1'b0;
+    end
+    for (int j = 0; j < CENTERS; j++) begin
+      if ($countones(u_disp.rank_reg[j*CENTERS+:CENTERS]) != 1) rank_ok = 1'b0;
+      column |= u_disp.rank_reg[j*CENTERS+:CENTERS];
+    end
+    if (column != '1 && u_disp.rank_reg != '0) rank_ok = 1'b0;
+    if (u_disp.rank_reg == '0) rank_ok = 1'b1;
+    if (!rank_ok) setup_ok = 1'b0;
+  end
+
+  // stage b: candidates loaded in the write cycle before
+  logic [MOD_PORTS-1:0][CLASSES-1:0] cand_ok;
+  logic [MOD_PORTS-1:0][CLASSES-1:0][CENTERS-1:0] cand_room_ok;
+
+  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_cand
+    for (genvar p = 0; p < CLASSES; p++) begin : g_class
+      localparam int AP = a * CLASSES + p;
+      wire [SLICE_W-1:0] free_idx = u_disp.free_idx[AP*SLICE_W+:SLICE_W];
+      wire [MODULES-1:0] free_oms = u_disp.free_oms[AP*MODULES+:MODULES];
+      wire [CENTERS-1:0] free_req = u_disp.free_req[AP*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] free_least = u_disp.free_least[AP*CENTERS+:CENTERS];
+      wire [MODULES-1:0] head_oms = u_disp.mc_omset[AP*MODULES+:MODULES];
+      wire [MODULES-1:0] after_oms = u_disp.after_oms[AP*MODULES+:MODULES];
+      wire [QUEUE_W-1:0] free_queue = QUEUE_W'(queue_at(free_idx, p));
+
+      always_comb begin
+        cand_ok[a][p] = 1'b1;
+        if (read_phase) begin
+          if (after_oms != u_disp.mc_after[AP*MODULES+:MODULES]) cand_ok[a][p] = 1'b0;
+          if (u_disp.free_vld[AP]) begin
+            if (free_idx > PORTS || queue_count[a][free_queue] == 0
+                || queue_inflight[a][free_queue] != 0
+                || u_disp.free_two[AP] != (queue_count[a][free_queue] > 1)
+                || free_oms != modules_at(a, free_idx, p)
+                || $countones(free_least) > 1 || (free_least & ~free_req) != '0)
+              cand_ok[a][p] = 1'b0;
+          end
+        end
+      end
+
+      for (genvar j = 0; j < CENTERS; j++) begin : g_cm
+        localparam int APJ = AP * CENTERS + j;
+        wire [SLICE_W-1:0] pin_idx = u_disp.pin_idx[APJ*SLICE_W+:SLICE_W];
+        wire [MODULES-1:0] pin_oms = u_disp.pin_oms[APJ*MODULES+:MODULES];
+        wire [QUEUE_W-1:0] pin_queue = QUEUE_W'(queue_at(pin_idx, p));
+
+        always_comb begin
+          cand_room_ok[a][p][j] = 1'b1;
+          if (read_phase) begin
+            if (u_disp.pin_vld[APJ]) begin
+              if (pin_idx > PORTS || queue_count[a][pin_queue] == 0 || queue_pin[a][pin_queue] != j
+                  || u_disp.pin_two[APJ] != (queue_count[a][pin_queue] > 1)
+                  || pin_oms != modules_at(a, pin_idx, p) || !cell_room(j, pin_idx, p, pin_oms, 1)
+                  || (u_disp.pin_cred2[APJ] && !cell_room(j, pin_idx, p, pin_oms, 2)))
+                cand_room_ok[a][p][j] = 1'b0;
+            end
+            if (u_disp.free_vld[AP] && free_idx <= PORTS) begin
+              if ((free_req[j] && !cell_room(j, free_idx, p, free_oms, 1))
+                  || (u_disp.free_cred2[APJ] && !cell_room(j, free_idx, p, free_oms, 2)))
+                cand_room_ok[a][p][j] = 1'b0;
+            end
+            if (u_disp.after_room[APJ] && !(cell_room(j, PORTS, p, after_oms & head_oms, 2)
+                && cell_room(j, PORTS, p, after_oms & ~head_oms, 1)))
+              cand_room_ok[a][p][j] = 1'b0;
+          end
         end
       end
     end
   end
 
-  // member sets kept per multicast queue, and the cell after the head one entry on
-  localparam int OMSET_DEPTH = IM_CLASS_SHARE + 1;
-  for (genvar a = 0; a < MOD_PORTS; a++) begin : g_members
-    for (genvar p = 0; p < CLASSES; p++) begin : g_class
-      wire [31:0] wr = 32'(u_disp.u_queue.g_bank[a].g_omset[p].wr_ptr_reg);
-      wire [31:0] rd = 32'(u_disp.u_queue.g_bank[a].g_omset[p].rd_ptr_reg);
-      wire [31:0] after = 32'(u_disp.u_queue.g_bank[a].g_omset[p].after_ptr_reg);
-      always_comb begin
-        if (!rst) begin
-          a_member_count : assert ((wr + OMSET_DEPTH - rd) % OMSET_DEPTH
-              == 32'(stored[a][UC_QUEUES+p]) % OMSET_DEPTH);
-          a_member_after : assert (after == (rd + 1) % OMSET_DEPTH);
-        end
+  // stage c in the write cycle, and the grant charged in the read cycle after
+  logic [MOD_PORTS-1:0] match_vld;
+  logic [MOD_PORTS-1:0][CM_W-1:0] match_link;
+  logic [MOD_PORTS-1:0][CLASS_W-1:0] match_class;
+  logic [MOD_PORTS-1:0][SLICE_W-1:0] match_idx;
+  logic [MOD_PORTS-1:0][MODULES-1:0] match_oms;
+
+  for (genvar b = 0; b < MOD_PORTS; b++) begin : g_match
+    assign match_vld[b] = u_disp.u_match.g_pick[b].vld;
+    assign match_link[b] = u_disp.u_match.g_pick[b].link;
+    assign match_class[b] = u_disp.u_match.g_pick[b].cls;
+    assign match_idx[b] = u_disp.u_match.g_pick[b].idx;
+    assign match_oms[b] = u_disp.u_match.g_pick[b].oms;
+  end
+
+  logic [MOD_PORTS-1:0] pick_vld;
+  logic [MOD_PORTS-1:0][CM_W-1:0] pick_link;
+  logic [MOD_PORTS-1:0][CLASS_W-1:0] pick_class;
+  logic [MOD_PORTS-1:0][SLICE_W-1:0] pick_idx;
+  logic [MOD_PORTS-1:0][MODULES-1:0] pick_oms;
+
+  always_comb begin
+    for (int b = 0; b < MOD_PORTS; b++) begin
+      if (read_phase) begin
+        pick_vld[b] = u_disp.c_vld[b];
+        pick_link[b] = u_disp.c_link[b*CM_W+:CM_W];
+        pick_class[b] = u_disp.c_class[b*CLASS_W+:CLASS_W];
+        pick_idx[b] = u_disp.c_idx[b*SLICE_W+:SLICE_W];
+        pick_oms[b] = u_disp.c_oms[b*MODULES+:MODULES];
+      end else begin
+        pick_vld[b] = match_vld[b];
+        pick_link[b] = match_link[b];
+        pick_class[b] = match_class[b];
+        pick_idx[b] = match_idx[b];
+        pick_oms[b] = match_oms[b];
       end
     end
   end
+
+  logic [MOD_PORTS-1:0] take_ok;
+  logic links_ok;
+
+  always_comb begin
+    links_ok = 1'b1;
+    for (int b = 0; b < MOD_PORTS; b++)
+    for (int c = 0; c < b; c++)
+    if (pick_vld[b] && pick_vld[c] && pick_link[b] == pick_link[c]) links_ok = 1'b0;
+  end
+
+  for (genvar b = 0; b < MOD_PORTS; b++) begin : g_take
+    wire [QUEUE_W-1:0] queue = QUEUE_W'(queue_at(pick_idx[b], pick_class[b]));
+    assign take_ok[b] = !pick_vld[b] || (pick_idx[b] <= PORTS && queue_count[b][queue] != 0
+        && (queue_inflight[b][queue] == 0 || queue_pin[b][queue] == pick_link[b])
+        && pick_oms[b] == modules_at(b, pick_idx[b], pick_class[b])
+        && cell_room(pick_link[b], pick_idx[b], pick_class[b], pick_oms[b], 1));
+  end
+
+  // groups: location counts, pool counts, load, queue and member state,
+  // candidates, grants
+  logic [5:0] group_ok;
+  logic past_valid = 1'b0;
+  logic past_ok;
+
+  assign group_ok = {
+    &take_ok && links_ok && &grant_ok,
+    &cand_ok && &cand_room_ok,
+    &queue_ok && &member_ok && setup_ok,
+    &load_ok,
+    &pool_ok,
+    &count_ok && fatal_ok
+  };
+
+  always_ff @(posedge clk) begin
+    past_valid <= !rst;
+    past_ok <= &group_ok;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      if (past_valid) assume (past_ok);
+      if (INV_GROUP < 0 || INV_GROUP == 0) h_counts : assert (group_ok[0]);
+      if (INV_GROUP < 0 || INV_GROUP == 1) h_pools : assert (group_ok[1]);
+      if (INV_GROUP < 0 || INV_GROUP == 2) h_load : assert (group_ok[2]);
+      if (INV_GROUP < 0 || INV_GROUP == 3) h_queues : assert (group_ok[3]);
+      if (INV_GROUP < 0 || INV_GROUP == 4) h_candidates : assert (group_ok[4]);
+      if (INV_GROUP < 0 || INV_GROUP == 5) h_grants : assert (group_ok[5]);
+    end
+  end
+`else
+  always_comb begin
+    if (!rst) begin
+      a_count : assert (&count_ok);
+      a_pool : assert (&pool_ok);
+      a_queue : assert (&queue_ok);
+      a_load : assert (&load_ok);
+      a_members : assert (&member_ok);
+      a_grant : assert (&grant_ok);
+      a_no_fatal : assert (fatal_ok);
+    end
+  end
+`endif
 
 `ifdef REACH
   // witnesses that the bound reaches a location at its cap and a queue that
