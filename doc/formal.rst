@@ -6,16 +6,17 @@ cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
 the fourteen properties below, ``make formal`` proves five only to a bound,
-and ``make formal-induct`` proves one of those five, the OM bank's, without a
-bound. Each unit has a harness in ``dv/formal`` that instantiates the unit,
-drives its inputs freely within the rules of its interface, keeps a shadow
+and ``make formal-induct`` proves three of those five without a bound: the
+OM bank's and the dispatcher's two. Each unit has a harness in ``dv/formal``
+that instantiates the unit, drives its inputs freely within the rules of its
+interface, keeps a shadow
 count of what has been sent and not yet returned, and checks the invariants
 as immediate assertions.
 ``make formal`` runs every job and fails on any result other than a pass, an
 undecided proof or a time-out included. ``make formal-induct`` runs the
-k-induction of the three cell stores, which takes too long for CI, and the
-cover job that measures how many cycles the dispatcher's bound must reach. It
-fails in the same way.
+k-induction of the three cell stores and of the dispatcher, which takes too
+long for CI, and the cover job that measures how many cycles the dispatcher's
+bound must reach. It fails in the same way.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -24,7 +25,8 @@ in every top-level test at every size tested.
 ==================  ==========================  ==============================
 Harness             Unit                        Twin in the top-level tests
 ==================  ==========================  ==============================
-``fv_im_disp``      ``flo_im_disp``             ``flo_im_disp_inv``
+``fv_im_disp``      ``flo_im_disp``             ``flo_im_disp_inv``,
+                                                ``flo_im_disp_room``
 ``fv_cm_sched``     ``flo_cm_sched``            ``flo_cm_sched_inv``
 ``fv_credit``       ``flo_credit``, both        ``flo_credit_chk``
 ``fv_om_tag``       ``flo_om_tag``              ``flo_om_tag_inv``
@@ -81,8 +83,9 @@ per-module counts, so a resynchronization takes back exactly the pool cells of
 j, and a queue holds copies in its pinned module only. Of the load count of a
 module only the clearing is proved here. With its sum over the twelve location
 counts of the module as an invariant, the credit job was stopped at its 300 s
-limit twice, so its exactness rests on the bounded dispatcher job and on
-``a_load`` of the twin.
+limit twice. Its exactness is proved in the dispatcher's induction, through
+the cell count of each crosspoint bank but without resynchronization, and
+across resynchronizations it rests on ``a_load`` of the twin.
 
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
@@ -127,17 +130,18 @@ ran about 30 other jobs on eight cores at a lower priority than theirs. The
 run took 1,035 s and 305 s of CPU time. Every job passed except the CM bank's,
 which reached its 300 s limit in the eleventh of its 12 cycles and failed the
 target. Run again by itself under the same load, it passed in 68 s (59 s of
-CPU), which is the time given. The whole target therefore needs about five
-CPU-minutes, but its wall-clock limits leave little margin on a machine this
-busy. Each job has the
+CPU), which is the time given. The dispatcher's bounded job, whose harness
+has changed since, passed in 49 s (24 s of CPU) when run again by itself. The
+whole target therefore needs about five CPU-minutes, but its wall-clock
+limits leave little margin on a machine this busy. Each job has the
 time limit in its ``.sby`` file, and a job that runs past it fails the
 target. A bounded proof covers the given number of cycles from reset.
 
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
 ========================  =============  ============  ===============  =================  ======  ======  =====
-IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
-one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    36 s    600 s
+IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    600 s
+one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    600 s
 CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
 class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    300 s
@@ -178,14 +182,18 @@ addresses in the CM bank.
 Property                   Scope         Engine           Depth           Result                  Time
 =========================  ============  ===============  ==============  ======================  ===========
 OM bank order and reuse    flo_om        smtbmc bitwuzla  k-induction, 1  pass                    1,462 s
+IM to CM credits           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
+one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 IM queue order and reuse   flo_im_store  smtbmc bitwuzla  k-induction, 1  not run, bounded 15     
 =========================  ============  ===============  ==============  ======================  ===========
 
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
-has a limit of 30 minutes. In the CM bank, the counts and pipeline group
-passed in 218 s with the pairwise form. With the predecessor form, the
+has a limit of 30 minutes. The dispatcher's six jobs, one after the other and
+one solver at a time, took 96, 146, 83, 67, 237 and 176 s, and each has a
+limit of 15 minutes. In the CM bank, the counts and pipeline group passed in
+218 s with the pairwise form. With the predecessor form, the
 address group was stopped undecided at its 30-minute limit with bitwuzla.
 Split in two halves (``INV_GROUP`` 4 and 5), the predecessor half alone was
 stopped undecided at a 15-minute limit with bitwuzla, and again at a 10-minute
@@ -214,21 +222,26 @@ a second cell and no queue moving to another center module. The cover job
 ``induct/im_disp_reach`` finds the first location with two cells at a cap of
 one, and the first with three at a cap of two, in cycle 12, and the first
 queue granted to a second center module in cycle 14, so a bound of 15 cycles
-is needed to cover both. Neither engine reached it. With yices, a run to 16
-cycles passed 12 cycles in 7 minutes and was stopped after 13 minutes in the
-13th. With abc bmc3 and the memories mapped, it passed 12 cycles in 8 minutes
-after 5 minutes of preparation, and the 13th cycle was still open when it was
-stopped 5 minutes later. A location at the default cap of nine holds ten
-cells, which takes at least ten slots of the location's link, and no bound
-run reaches it. k-induction of the dispatcher at depth 8 was stopped after 11
-minutes in its last step, and at depth 2 its counts fail induction until the
-room of every candidate in the matching pipeline is stated as an invariant,
-which has not been written. Such invariants tie the pipeline's room flags to
-the placement choice of stages a to d, which is being changed, so the
-dispatcher as a whole stays bounded until that lands.
-The abc engines need the memories mapped before
-they run, because reads past the end of a FIFO of a depth other than a power
-of two leave undefined bits.
+would be needed to cover both. Neither engine reached it: runs to 16 cycles
+with yices and with abc bmc3 were stopped in the 13th cycle after 13 minutes.
+The abc engines need the memories mapped before they run, because reads past
+the end of a FIFO of a depth other than a power of two leave undefined bits.
+The bounded job therefore stays in ``make formal`` as a quick check, and the
+dispatcher's invariants are proved without a bound by ``induct/im_disp``.
+
+The dispatcher closes by k-induction at depth 1 once every grant in the
+matching pipeline is tied to the room of the CM bank locations it will be
+charged to (see Helper invariants). Without those invariants its counts fail
+induction, and a single job with them ran 14 minutes with bitwuzla and 9
+minutes with yices without an answer. The invariants are therefore split into
+six groups as for the cell stores (``INV_GROUP``): the location counts
+against the shadow, the pool and class-pool counts, the load, the queue and
+member FIFO state, the candidates of stage b, and the grants of stages c and
+d. Stated over the shadow, the pool and load groups ran past 4 minutes with
+yices without an answer. They are stated over the location counts instead,
+which the first group ties to the shadow, and the load through the cell count
+of each crosspoint bank (``bank_reg``), and they run with bitwuzla. The other
+four groups run with yices.
 
 Abstractions
 ------------
@@ -317,6 +330,42 @@ and every DWRR deficit lies above ``-MAX_PAYLOAD`` and at most the class's
 quantum. For the DWRR rounds, the quantum added to the waiting class is at
 most its deficit plus ``MAX_PAYLOAD - 1`` (``h_credited``).
 
+The dispatcher's induction also states what each grant in the matching
+pipeline will find when it is charged. Stage a reads the room flags in a
+write cycle, and the grant is charged in the read cycle three cycles later,
+after the grant of the slot before has been charged. Room here is the room of
+one CM bank location: a count of zero, or a count of at most
+``CM_LOC_CAP`` with the bank's pool below ``CM_POOL`` and its class pool
+below the class cap. Room for two cells is the same with one more cell. The
+summed cap of a location over the center modules is left out, because
+grants in flight may pass it by design, so these invariants do not depend on
+how the matching chooses.
+
+=========================  ====================================================
+Invariant                  Statement
+=========================  ====================================================
+candidates                 in the read cycle of stage b, a pinned candidate
+                           names a queue with a cell pinned to that CM, and a
+                           free candidate a queue with a cell and no copy in
+                           flight, each with the output modules of its head
+                           cell and its flag for a second cell right
+candidate room             every CM that a candidate may take has room for
+                           one cell in each of its locations, or for two where
+                           the candidate's flag for two is set
+next multicast cell        the member set read for the cell after the head is
+                           that FIFO entry, and its room flag means room for
+                           two cells where it shares a bank with the head
+                           and one elsewhere
+grants                     the grant of each bank in the write cycle of stage
+                           c, and again in the read cycle of its charge,
+                           names a queue with a cell, its pinned CM if it has
+                           copies in flight and the output modules of its
+                           head, with room for one cell in each, and no two
+                           banks share a link
+setup                      the registered caps follow the held cap inputs, and
+                           the load rank is clear or a permutation
+=========================  ====================================================
+
 For the three cell stores the induction harnesses keep a shadow of every
 address: whether it holds a cell, its queue or location, and its place in
 it, counted from the enqueue count of that queue, or its slot in the recycled
@@ -367,7 +416,10 @@ check the load of every center module and the summed pool count of every
 location against the grants and returns, across every resynchronization,
 and ``a_loc_cap`` and ``a_class_cap`` check that the dispatcher's registered
 caps follow the cap registers, clamped to the class share, as the credit
-proof assumes.
+proof assumes. ``a_cand_room`` and ``a_take_room`` of ``flo_im_disp_room``
+check the candidate, room and grant invariants of the matching pipeline
+against the largest caps seen since reset, with resynchronizations and lost
+returns.
 The class-0 bound of the egress has its twin in
 ``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
 in place of ``READY_GAP``, and the bulk-class bound has its twin there too,
@@ -413,7 +465,9 @@ For multicast, the argument holds per member OM, and the OM writes a copy to
 every member port's bank with one tag per (port, class) in the same cycle.
 
 A proof of order on a slice (IM, CM, OM and egress) or on ``flo_top`` with a
-watched pair of cells has not been attempted. Every stage's cell memory would
+watched pair of cells has not been attempted. At C(2,2,2) a bound of a
+cell's transit plus two IM to CM credit loops is about 27 + 2 * 18, or 63
+cycles. Every stage's cell memory would
 have to be removed as in abstraction 7 and the cell reduced to a tag, and a
 bound would have to cover a cell's transit at zero load (27 cycles on average
 for class 0 at C(2,2,2) in the top-level tests) plus two credit loops. The
@@ -433,12 +487,23 @@ cycles. Class 0 can hold the bulk classes back without limit by design, so a
 bound in cycles for them also needs a limit on class-0 traffic, and with
 free quanta of up to 4,095 bytes it would run to thousands of cycles.
 
-The dispatcher's credit and one-CM invariants stay bounded at 10 cycles as a
-whole in ``make formal``, which reaches no location with a second cell and no
-queue that moves between center modules. Its two count units are proved
-unbounded alone (``fv_im_credit`` and ``fv_im_queue``), but the matching
-pipeline between them is not, and the progress bounds of its class-0 grants
-and of free queues are not stated, because the dispatcher is being changed.
+The dispatcher's credit and one-CM invariants are proved without a bound only
+in ``make formal-induct``, and there without fence, repair or
+resynchronization, which the count units cover alone (``fv_im_credit`` and
+``fv_im_queue``). ``make formal`` checks them to 10 cycles, which reach no
+location with a second cell and no queue that moves between center modules.
+
+No progress bound of the dispatcher is proved. For a pinned class-0 queue
+with a cell and room, the rules alone give no bound in slots. A bank takes
+one cell per slot, and the class-0 wavefront offers the bank that is first
+in the rotating row order its least loaded CM first and the other bank its
+most loaded. While another class-0 queue of the same bank, pinned to the
+other CM, keeps a cell and room, returns that order the loads against the
+rotation give that bank the other CM in every slot. This is an argument, not
+a trace that was found. The bound on a free queue rests on the urgent claim
+after ``URGENT_SLOTS``, which the room correction of stage b drops when the
+grant of the slot before took the last room of that link, and above class 0
+the class-0 pass can take every link. Neither bound was written as a property.
 
 The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
 their shadow invariants are checked by their twins in the top-level tests.
