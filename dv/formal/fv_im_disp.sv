@@ -276,7 +276,6 @@ module fv_im_disp #(
 
   assign fatal_ok = !fatal && !u_disp.queue_fatal && !u_disp.credit_fatal;
 
-  // load per center module and the multicast member FIFOs follow the shadow
   // The load of a module is stated through the hint count of each of its
   // crosspoint banks, so that each induction step adds few terms.
   for (genvar j = 0; j < CENTERS; j++) begin : g_load
