@@ -23,8 +23,6 @@ module flo_im_cand #(
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred2_mc,
-    input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] first_uc,
-    input  wire [                    CENTERS*CLASSES*MODULES-1:0] first_mc,
     input  wire [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_ptr,
     input  wire [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_ptr,
     output reg  [                            CLASSES*CENTERS-1:0] pin_vld_reg,
@@ -38,7 +36,6 @@ module flo_im_cand #(
     output reg  [                            CLASSES*CENTERS-1:0] free_req_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_least_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_cred2_reg,
-    output reg  [                            CLASSES*CENTERS-1:0] free_first_reg,
     output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
@@ -66,7 +63,6 @@ module flo_im_cand #(
       wire [SLICE*CENTERS-1:0] cred1;
       wire [SLICE*CENTERS-1:0] cred2;
       wire [SLICE*CENTERS-1:0] spread;
-      wire [SLICE*CENTERS-1:0] first;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
@@ -87,7 +83,6 @@ module flo_im_cand #(
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
             assign spread[e*CENTERS+j] = light[j*MODULES+e/MOD_PORTS];
-            assign first[e*CENTERS+j] = first_uc[(j*CLASSES+p)*PORTS+e];
           end
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
@@ -97,7 +92,6 @@ module flo_im_cand #(
             assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign spread[e*CENTERS+j] = 1'b1;
-            assign first[e*CENTERS+j] = &(first_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
           end
         end
 
@@ -176,7 +170,6 @@ module flo_im_cand #(
       wire free_any;
       wire [CENTERS-1:0] free_req;
       wire [CENTERS-1:0] free_cred2;
-      wire [CENTERS-1:0] free_first;
       wire [CENTERS-1:0] free_pin;
       wire [CENTERS-1:0] free_other;
       wire [CENTERS-1:0] free_light;
@@ -195,7 +188,6 @@ module flo_im_cand #(
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free
         assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
-        assign free_first[j] = |(free_gnt & column(first, j));
         assign free_pin[j]   = |(free_gnt & column(pin, j));
         assign free_light[j] = |(free_gnt & column(spread, j));
       end
@@ -249,7 +241,6 @@ module flo_im_cand #(
           free_req_reg[p*CENTERS+:CENTERS] <= free_links;
           free_least_reg[p*CENTERS+:CENTERS] <= least;
           free_cred2_reg[p*CENTERS+:CENTERS] <= free_cred2;
-          free_first_reg[p*CENTERS+:CENTERS] <= free_first;
           free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
           stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
         end

@@ -25,9 +25,6 @@ module flo_im_credit #(
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
     output reg  [                                  CENTERS*MODULES-1:0] light_reg,
-    output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] first_uc,
-    output wire [                          CENTERS*CLASSES*MODULES-1:0] first_mc,
-    output wire [                    MODULES*(MOD_PORTS+1)*CLASSES*4-1:0] sum_room,
     output wire                                                         fatal
 );
 
@@ -40,7 +37,6 @@ module flo_im_credit #(
   localparam LOAD_W = 16;
   localparam TOTAL_W = $clog2(CENTERS * CM_CLASS_SHARE + 1);
   localparam BANK_W = $clog2(BANK_LOCS + CM_POOL + 2);
-  localparam ROOM_W = 4;
   localparam integer SPREAD_INT = SPREAD;
   localparam [BANK_W:0] SPREAD_WIDE = SPREAD_INT[BANK_W:0];
   localparam integer USED_MAX_INT = CM_CLASS_SHARE + 1;
@@ -93,8 +89,6 @@ module flo_im_credit #(
       wire [CLASSES*PORTS-1:0] room2_uc;
       wire [CLASSES*MODULES-1:0] room1_mc;
       wire [CLASSES*MODULES-1:0] room2_mc;
-      wire [CLASSES*PORTS-1:0] empty_uc;
-      wire [CLASSES*MODULES-1:0] empty_mc;
 
       for (o = 0; o < MODULES; o = o + 1) begin : g_om
         localparam integer ENTRY = j * MODULES + o;
@@ -165,14 +159,12 @@ module flo_im_credit #(
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
             assign room2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
-            assign empty_mc[FLAG] = used_reg == 0;
           end else begin : g_uc
             localparam integer FLAG = LOC_CLASS * PORTS + o * MOD_PORTS + LOC_PORT;
             assign room1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap) && room1
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
             assign room2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
-            assign empty_uc[FLAG] = used_reg == 0;
           end
         end
 
@@ -219,8 +211,6 @@ module flo_im_credit #(
       assign cred2_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = room2_uc;
       assign cred1_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room1_mc;
       assign cred2_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room2_mc;
-      assign first_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = empty_uc;
-      assign first_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = empty_mc;
       assign load_zero[j] = load_reg == 0;
     end
   endgenerate
@@ -281,8 +271,8 @@ module flo_im_credit #(
           assign held_cells[j*USED_W+:USED_W] = pool_held[((j*MODULES+o)*BANK_LOCS+l)*USED_W+:USED_W];
         end
 
-        // Cells of one location charged to several CMs in one cycle are kept
-        // within the cap by the location budget of the matching.
+        // Cells of one location charged to several CMs in one cycle can pass
+        // the cap together. The per-bank counts still bound every CM bank.
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
           else
@@ -297,12 +287,6 @@ module flo_im_credit #(
 
         assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;
         assign total_room2[o*BANK_LOCS+l] = total_wide + 1'b1 < loc_cap;
-
-        // pool cells left under the cap, which is at most the class share
-        /* verilator lint_off UNUSEDSIGNAL */
-        wire [CAP_W-1:0] room_left = (total_wide < loc_cap) ? loc_cap - total_wide : {CAP_W{1'b0}};
-        /* verilator lint_on UNUSEDSIGNAL */
-        assign sum_room[(o*BANK_LOCS+l)*ROOM_W+:ROOM_W] = room_left[ROOM_W-1:0];
       end
     end
   endgenerate

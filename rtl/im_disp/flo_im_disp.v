@@ -73,9 +73,6 @@ module flo_im_disp #(
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
-  wire [CENTERS*CLASSES*PORTS-1:0] first_uc;
-  wire [CENTERS*CLASSES*MODULES-1:0] first_mc;
-  wire [MODULES*(MOD_PORTS+1)*CLASSES*4-1:0] sum_room;
   wire queue_fatal;
   wire credit_fatal;
 
@@ -155,9 +152,6 @@ module flo_im_disp #(
       .load        (load),
       .load_zero   (load_zero),
       .light_reg   (light),
-      .first_uc    (first_uc),
-      .first_mc    (first_mc),
-      .sum_room    (sum_room),
       .fatal       (credit_fatal)
   );
 
@@ -237,15 +231,6 @@ module flo_im_disp #(
     end
   end
 
-  // Room under the summed cap of every location, taken with the rest of
-  // stage a. The slot in stage d is charged after this, so the matching
-  // takes its grants off again.
-  reg [MODULES*(MOD_PORTS+1)*CLASSES*4-1:0] room_a_reg;
-  always @(posedge clk) begin
-    if (rst) room_a_reg <= {MODULES * (MOD_PORTS + 1) * CLASSES * 4{1'b0}};
-    else if (load_a) room_a_reg <= sum_room;
-  end
-
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
@@ -264,7 +249,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_req;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_least;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2;
-  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_first;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
@@ -305,8 +289,6 @@ module flo_im_disp #(
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
           .cred2_mc      (cred2_mc),
-          .first_uc      (first_uc),
-          .first_mc      (first_mc),
           .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
           .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
@@ -320,7 +302,6 @@ module flo_im_disp #(
           .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
           .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
           .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_first_reg(free_first[AC*CENTERS+:CLASSES*CENTERS]),
           .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
           .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
@@ -378,8 +359,6 @@ module flo_im_disp #(
       .free_req       (free_req),
       .free_least     (free_least),
       .free_cred2     (free_cred2),
-      .free_first     (free_first),
-      .room           (room_a_reg),
       .free_oms       (free_oms),
       .stall_vld      (stall_vld),
       .stall_idx      (stall_idx),

@@ -22,8 +22,6 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_req,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_least,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2,
-    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_first,
-    input  wire [                      MODULES*(MOD_PORTS+1)*CLASSES*4-1:0] room,
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx,
@@ -79,118 +77,6 @@ module flo_im_match #(
   genvar j;
   genvar i;
   genvar r;
-  genvar d;
-
-  // Location budget of the slot. Each location may take as many pool cells
-  // as its room under the summed cap, read in stage a, less the grants of
-  // the slot now in stage d, which are charged after that read. Banks that
-  // offer a location are admitted in turn up to its budget, so a
-  // location with room for a grant from every bank is never held. Every
-  // grant counts as a pool cell except a free queue's grant to a module
-  // that holds no cell of its location.
-  localparam SLICE = PORTS + 1;
-  localparam ROOM_W = 4;
-  localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
-  localparam COUNT_W = $clog2(MOD_PORTS + (1 << ROOM_W));
-  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_fit;
-  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_fit;
-  wire [MOD_PORTS*CLASSES*SLICE-1:0] offered;
-  wire [MOD_PORTS*CLASSES*SLICE-1:0] admit;
-  wire [CLASSES*MODULES-1:0] mc_open;
-
-  generate
-    // destinations each bank and class can take in this slot
-    for (a = 0; a < MOD_PORTS * CLASSES; a = a + 1) begin : g_offered
-      reg [SLICE-1:0] dests;
-      integer oj;
-      always @* begin
-        dests = {SLICE{1'b0}};
-        if (|free_fit[a*CENTERS+:CENTERS]) dests[free_idx[a*SLICE_W+:SLICE_W]] = 1'b1;
-        for (oj = 0; oj < CENTERS; oj = oj + 1) begin
-          if (pin_fit[a*CENTERS+oj]) dests[pin_idx[(a*CENTERS+oj)*SLICE_W+:SLICE_W]] = 1'b1;
-        end
-      end
-      assign offered[a*SLICE+:SLICE] = dests;
-    end
-
-    for (d = 0; d < PORTS; d = d + 1) begin : g_budget
-      for (p = 0; p < CLASSES; p = p + 1) begin : g_class
-        localparam integer LOC = (d / MOD_PORTS) * BANK_LOCS + (d % MOD_PORTS) * CLASSES + p;
-        localparam [SLICE_W-1:0] DEST = d;
-        localparam [CLASS_W-1:0] CLASS_ID = p;
-        localparam integer START_INT = (d + p) % MOD_PORTS;
-        localparam [IN_W-1:0] START = START_INT[IN_W-1:0];
-        reg [IN_W-1:0] first_reg;
-        reg [IN_W-1:0] next_first;
-        reg [IN_W:0] last_dist;
-        reg [COUNT_W-1:0] spent;
-        reg [COUNT_W-1:0] left;
-        reg [COUNT_W-1:0] ahead;
-        reg [MOD_PORTS-1:0] fits;
-        integer b;
-        integer c;
-        always @* begin
-          spent = {COUNT_W{1'b0}};
-          last_dist = {(IN_W + 1) {1'b0}};
-          next_first = first_reg;
-          for (b = 0; b < MOD_PORTS; b = b + 1) begin
-            if (prev_vld[b] && prev_class[b*CLASS_W+:CLASS_W] == CLASS_ID
-                && prev_idx[b*SLICE_W+:SLICE_W] == DEST) begin
-              spent = spent + 1'b1;
-              if (distance(b, first_reg) >= last_dist) begin
-                last_dist  = distance(b, first_reg);
-                next_first = after_bank(b);
-              end
-            end
-          end
-          left = {{(COUNT_W - ROOM_W) {1'b0}}, room[LOC*ROOM_W+:ROOM_W]};
-          left = (left > spent) ? left - spent : {COUNT_W{1'b0}};
-          for (b = 0; b < MOD_PORTS; b = b + 1) begin
-            ahead = {COUNT_W{1'b0}};
-            for (c = 0; c < MOD_PORTS; c = c + 1) begin
-              if (distance(c, first_reg) < distance(b, first_reg)
-                  && offered[(c*CLASSES+p)*SLICE+d])
-                ahead = ahead + 1'b1;
-            end
-            fits[b] = ahead < left;
-          end
-        end
-
-        // the first bank in turn moves past the last one granted
-        always @(posedge clk) begin
-          if (rst) first_reg <= START;
-          else if (load_b) first_reg <= next_first;
-        end
-
-        for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
-          assign admit[(a*CLASSES+p)*SLICE+d] = fits[a];
-        end
-      end
-    end
-
-    // one bank at a time holds the multicast turn of a class
-    for (p = 0; p < CLASSES; p = p + 1) begin : g_mc_budget
-      localparam [CLASS_W-1:0] CLASS_ID = p;
-      for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
-        assign admit[(a*CLASSES+p)*SLICE+PORTS] = 1'b1;
-      end
-      for (d = 0; d < MODULES; d = d + 1) begin : g_om
-        localparam integer LOC = d * BANK_LOCS + MOD_PORTS * CLASSES + p;
-        reg spent;
-        integer b;
-        always @* begin
-          spent = 1'b0;
-          for (b = 0; b < MOD_PORTS; b = b + 1) begin
-            if (prev_vld[b] && prev_class[b*CLASS_W+:CLASS_W] == CLASS_ID
-                && prev_idx[b*SLICE_W+:SLICE_W] == MC_IDX && prev_oms[b*MODULES+d])
-              spent = 1'b1;
-          end
-        end
-        assign mc_open[p*MODULES+d] = room[LOC*ROOM_W+:ROOM_W] > {{(ROOM_W - 1) {1'b0}}, spent};
-      end
-    end
-  endgenerate
-
   generate
     for (j = 0; j < CENTERS; j = j + 1) begin : g_prev
       reg [MODULES-1:0] oms;
@@ -214,11 +100,6 @@ module flo_im_match #(
         wire free_same = prev_vld[a] && pclass == p && pidx == fidx;
         wire [CENTERS-1:0] free_fix;
         assign mc_again[AP] = prev_vld[a] && pclass == p && pidx == MC_IDX;
-        wire [MODULES-1:0] next_oms = after_oms[AP*MODULES+:MODULES];
-        wire [MODULES-1:0] free_cell = mc_again[AP] ? next_oms : free_oms[AP*MODULES+:MODULES];
-        wire [SLICE-1:0] admit_slice = admit[AP*SLICE+:SLICE];
-        wire free_admit = (fidx == MC_IDX) ? &(mc_open[p*MODULES+:MODULES] | ~free_cell) :
-            admit_slice[fidx];
         for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
           localparam integer APJ = AP * CENTERS + j;
           wire [SLICE_W-1:0] idx = pin_idx[APJ*SLICE_W+:SLICE_W];
@@ -229,19 +110,13 @@ module flo_im_match #(
               !pin_hit || pin_cred2[APJ];
           wire free_room = (free_same && fidx == MC_IDX) ? after_room[APJ] :
               !free_hit || free_cred2[APJ];
-          wire [MODULES-1:0] pin_cell = mc_again[AP] ? next_oms : pin_oms[APJ*MODULES+:MODULES];
-          wire pin_admit = (idx == MC_IDX) ? &(mc_open[p*MODULES+:MODULES] | ~pin_cell) :
-              admit_slice[idx];
-          wire free_budget = free_admit || (free_first[APJ] && !free_hit && !free_same);
 
           // the same queue again needs a second cell on the same link, which
           // for multicast is the cell after the head, with its own member set
-          assign pin_fit[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
+          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
               && pin_room;
-          assign free_fit[APJ] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
+          assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
               && plink == j)) && free_room;
-          assign pin_ok[APJ] = pin_fit[APJ] && pin_admit;
-          assign free_fix[j] = free_fit[APJ] && free_budget;
         end
 
         // a free queue that waited too long takes its least loaded link
@@ -735,30 +610,6 @@ module flo_im_match #(
       end
     end
   endgenerate
-
-  // position of a bank in turn order after the first
-  function automatic [IN_W:0] distance;
-    input integer bank;
-    input [IN_W-1:0] first;
-    integer diff;
-    begin
-      diff = bank - {{(32 - IN_W) {1'b0}}, first};
-      if (diff < 0) diff = diff + MOD_PORTS;
-      distance = diff[IN_W:0];
-    end
-  endfunction
-
-  function automatic [IN_W-1:0] after_bank;
-    input integer bank;
-    /* verilator lint_off UNUSEDSIGNAL */
-    // the next bank is below MOD_PORTS, so its high bits are zero
-    integer next;
-    /* verilator lint_on UNUSEDSIGNAL */
-    begin
-      next = (bank + 1) % MOD_PORTS;
-      after_bank = next[IN_W-1:0];
-    end
-  endfunction
 
   function automatic link_gnt_any;
     input [LEVELS*CELLS-1:0] grants;
