@@ -192,9 +192,12 @@ to different CMs in the same slot, or still in the dispatcher pipeline, can
 take it a few cells past the cap. This is harmless for the banks, because
 the per-bank counts alone keep the CM banks from overflowing, but a flow
 beside a paused pair of its row can then find less class share than the cap
-leaves it (E4 and F1 of the design review). An offer of each location to
-one bank per slot near its cap was built and taken back, because it lowered
-uniform throughput.
+leaves it (E4 and F1 of the design review). Two rules that held the cap
+were built and taken back, because they lowered uniform throughput: an offer
+of each location to one bank per slot near its cap, and a grant budget per
+location and slot (E4). The check of the sum with the charges of the cycle,
+``a_summed_cap`` in ``flo_im_disp_cap``, is bound in every test but runs
+only in the lines of that case (``+location_sum``).
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one

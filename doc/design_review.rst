@@ -525,22 +525,48 @@ now in the design or the reason for none, and the test or run that covers it.
        and more over two. The flow beside the pair then finds less of the
        class share in every CM than the cap leaves it.
      - serious
-     - Open. An offer of each unicast location to one bank per slot near
-       its summed cap, chosen round robin a cycle ahead, held the cap with
-       the grants in flight (``location_slot`` stopped at 9 pool cells
-       against 9, where the RTL without it reached 12) and brought
-       ``pause_parked.together`` to 0.000%. Over steady windows it lowered
-       ``uniform.c222`` (C(2,2,2), two classes, 20,000 cycles after a
-       warm-up of 10,000) to 0.9902, 0.9903, 0.9887 and 0.9812 on seeds 60,
-       1, 2 and 3, against 0.9950, 0.9894, 0.9937 and 0.9946 without it, so
-       it was taken back. The class-0 retry of S7 alone gave 0.9930, 0.9894,
-       0.9949 and 0.9935.
+     - Open. Two rules held the cap and were taken back for their cost in
+       uniform throughput (``uniform.c222``: C(2,2,2), two classes, 20,000
+       cycles after a warm-up of 10,000, seeds 60, 1, 2 and 3). The RTL
+       without either gave 0.9930, 0.9894, 0.9949 and 0.9935 (standard
+       deviation 0.0023 over the seeds).
+
+       An offer of each unicast location to one bank per slot near its
+       summed cap, chosen round robin a cycle ahead, stopped ``location_slot``
+       at 9 pool cells against 9, where the RTL reached 12, and brought
+       ``pause_parked.together`` to 0.000%, but gave 0.9902, 0.9903, 0.9887
+       and 0.9812.
+
+       A grant budget per location and slot registered the room of every
+       location under the cap in stage A. Stage B took off the grants of the
+       location in stage D and admitted the banks offering it, after the
+       correction, in turn from a pointer per location up to the budget. A
+       free queue could still go outside the budget to a CM holding no cell
+       of its location, and a multicast cell needed a budget of one in each
+       of its OMs. The budget is exact when the room left after the stage-D
+       grants is at least n, so such a location was never held. Nearer the
+       cap a bank admitted but not granted in the wavefront still used a
+       share. The logic sat beside the class-0 wavefront and before the
+       register of the second pass, with no term added to a wavefront step,
+       and its timing was not checked in synthesis. It passed
+       ``location_slot`` (9 pool cells against 9) and
+       ``pause_parked.together`` (0.000% change, both assertions on), and
+       gave 0.9898, 0.9933, 0.9905 and 0.9926. The worst seed rose, but
+       seeds 60 and 2 fell by 0.0032 and 0.0044, more than the standard
+       deviation. A variant that took off only the stage-D grants adding a
+       pool cell, and did not count banks going to an empty CM, gave 0.9883
+       and 0.9900 on seeds 60 and 1. Neither budget passes the
+       ``location_turns`` cases of F1: bank 1 waited 340 cycles against a
+       bound of 64 (398 without the budget). The hold rule holds its queue
+       on a CM full of the location's cells, and the unit test's CM model
+       sends the paced location's cells from the lowest CM first, so that
+       CM drains only while bank 0 has no cell in a lower one.
      - dispatcher unit line ``im_disp.location`` (``location_slot`` and the
        two ``location_turns`` cases of F1) and top-level test
-       ``pause_parked.together``, both with the assertion
-       ``a_location_sum`` of ``flo_im_disp_inv`` turned on by
-       ``+location_sum``, listed as known issues, and
-       ``pause_parked.together.c888`` in the long list, not run
+       ``pause_parked.together``, both with the assertions
+       ``a_location_sum`` of ``flo_im_disp_inv`` and ``a_summed_cap`` of
+       ``flo_im_disp_cap`` turned on by ``+location_sum``, listed as known
+       issues, and ``pause_parked.together.c888`` in the long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged
        queues to one OM. Placed on one link, they meet a hold condition that
