@@ -387,7 +387,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
-| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. The full-size `flo_top` holds eight dispatchers and was stopped after 68 s of CPU with no result. slang and synthesis's reader check the full-size top level. |
+| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI misses its time on two cores | The CI limit is two hours, and the aim is 30 minutes on eight cores and 75 on two. A fresh-clone `.ci/run` of the final RTL before its last test-list change took 35 minutes on six cores (beside a second `.ci/run` pinned to the other two) and 9,729 s of processor time, so two cores need at least 81 minutes. That run failed one line, `fence_line_rate.c222`, whose unfenced run changed by exactly the 0.2% limit over 6,000 cycles; the line now judges 10,000 cycles, and its four seeds pass. The run pinned to two cores was stopped in its tests, after lint (1,003 s), formal (541 s) and elab (170 s). The largest costs are the top-level tests (about 7,000 s of processor time, of which the pause tests at C(4,4,4) take about 2,000 s and the listed known issues about 900 s), lint (about 1,000 s) and coverage (about 730 s). |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, and two proofs not written | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank and the dispatcher's credits and one CM per queue without a bound (the dispatcher without fence, repair and resynchronization, which its credit and queue units cover alone), and takes about 37 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and no progress property of the dispatcher is written: the dispatcher's rules give a pinned class-0 queue no bound in slots that a proof could state (`doc/formal.rst`), and the pipeline model finds the bound of a free class-0 queue broken (listed below). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
