@@ -200,7 +200,7 @@ module flo_slot_mon #(
           pinned_a <= pinned;
           enable_a <= flo_top.g_im[b].u_im_disp.en_in_reg;
         end
-        if (flo_top.g_im[b].u_im_disp.load_c) begin
+        if (flo_top.g_im[b].u_im_disp.load_c && enabled) begin
           credit_c <= credit_a;
           held_c   <= held_a;
           pinned_c <= pinned_a;
@@ -393,7 +393,7 @@ module flo_slot_mon #(
               end
             end
           end
-        end else begin
+        end else if (enabled) begin
           foreach (starved[j, o, l]) begin
             starved[j][o][l] = -1;
             stamp[j][o][l].delete();
@@ -437,7 +437,7 @@ module flo_slot_mon #(
                 if (!flo_top.g_cm[j].u_cm.g_out[o].u_sched.uc_room_reg[l]) starved[l] = now;
               end
             end
-          end else begin
+          end else if (enabled) begin
             foreach (starved[l]) begin
               starved[l] = -1;
               stamp[l].delete();
