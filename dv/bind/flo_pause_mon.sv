@@ -117,8 +117,8 @@ module flo_pause_mon
 
         // a location that released nothing for 32 cycles counts as parked
         always @(posedge clk) begin
-          if (rst) for (int q = 0; q < QUEUES; q++) last_release[b*MOD_PORTS+a][q] <= -64;
-          else if (flo_top.g_im[b].u_im_buf.rel_vld[a])
+          if (enabled && rst) for (int q = 0; q < QUEUES; q++) last_release[b*MOD_PORTS+a][q] <= -64;
+          else if (enabled && flo_top.g_im[b].u_im_buf.rel_vld[a])
             last_release[b*MOD_PORTS+a][flo_top.g_im[b].u_im_buf.rel_queue[a*QUEUE_W+:QUEUE_W]] <= now;
         end
       end
@@ -156,10 +156,10 @@ module flo_pause_mon
       // and returns, because the credit unit holds them in generate blocks
       // too many to copy. No fence runs in these tests, so no resync.
       always @(posedge clk) begin
-        if (rst) begin
+        if (enabled && rst) begin
           for (int k = 0; k < CENTERS; k++)
             for (int m = 0; m < MODULES; m++) for (int x = 0; x < LOCS; x++) cm_used[b][k][m][x] = 0;
-        end else begin
+        end else if (enabled) begin
           for (int k = 0; k < CENTERS; k++) begin
             for (int m = 0; m < MODULES; m++) begin
               if (flo_top.g_im[b].u_im_disp.charge_vld[k]
