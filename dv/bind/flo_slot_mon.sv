@@ -151,7 +151,7 @@ module flo_slot_mon #(
   generate
     for (b = 0; b < MODULES; b = b + 1) begin : g_im
       localparam int AQ = QUEUES;
-      logic [CENTERS-1:0] credit_a, held_a, pinned_a, enable_a;
+      logic [CENTERS-1:0] enable_a;
       logic [CENTERS-1:0] credit_c, held_c, pinned_c, enable_c, repeat_c;
       logic [MOD_PORTS*CENTERS-1:0] offer_c;
       logic [MOD_PORTS*CENTERS-1:0] offer0_c;
@@ -163,47 +163,12 @@ module flo_slot_mon #(
       int starved[CENTERS][MODULES][OM_LOCS];
 
       always @(posedge clk) begin
-        if (flo_top.g_im[b].u_im_disp.load_a && active) begin
-          automatic logic [CENTERS-1:0] credit = '0;
-          automatic logic [CENTERS-1:0] held = '0;
-          automatic logic [CENTERS-1:0] pinned = '0;
-          for (int a = 0; a < MOD_PORTS; a++) begin
-            for (int q = 0; q < QUEUES; q++) begin
-              automatic int i = a * QUEUES + q;
-              automatic int p = q % CLASSES;
-              if (flo_top.g_im[b].u_im_disp.q_nonempty[i]) begin
-                automatic bit free = flo_top.g_im[b].u_im_disp.q_free[i];
-                automatic
-                bit
-                stop = flo_top.g_im[b].u_im_disp.q_held[i] || flo_top.g_im[b].u_im_disp.q_avoid[i];
-                for (int j = 0; j < CENTERS; j++) begin
-                  automatic bit here = flo_top.g_im[b].u_im_disp.q_pin[i*CENTERS+j];
-                  automatic bit room;
-                  if (q < UC_QUEUES) begin
-                    room = flo_top.g_im[b].u_im_disp.cred1_uc[(j*CLASSES+p)*PORTS+q/CLASSES];
-                  end else begin
-                    automatic
-                    logic [MODULES-1:0]
-                    omset = flo_top.g_im[b].u_im_disp.mc_omset[(a*CLASSES+p)*MODULES+:MODULES];
-                    room = &(flo_top.g_im[b].u_im_disp.cred1_mc[(j*CLASSES+p)*MODULES+:MODULES]
-                        | ~omset);
-                  end
-                  if (!free && here && stop) held[j] = 1'b1;
-                  else if (!free && !here) pinned[j] = 1'b1;
-                  else if (!room && !stop) credit[j] = 1'b1;
-                end
-              end
-            end
-          end
-          credit_a <= credit;
-          held_a   <= held;
-          pinned_a <= pinned;
+        if (flo_top.g_im[b].u_im_disp.load_a && active)
           enable_a <= flo_top.g_im[b].u_im_disp.en_in_reg;
-        end
         if (flo_top.g_im[b].u_im_disp.load_c && enabled) begin
-          credit_c <= credit_a;
-          held_c   <= held_a;
-          pinned_c <= pinned_a;
+          credit_c <= flo_top.g_im[b].u_im_disp.u_slot_scan.credit_a;
+          held_c   <= flo_top.g_im[b].u_im_disp.u_slot_scan.held_a;
+          pinned_c <= flo_top.g_im[b].u_im_disp.u_slot_scan.pinned_a;
           enable_c <= enable_a;
           // an offer counts once the previous slot's grant is in the tables,
           // because stage b drops a repeated one-cell queue and a spent credit
@@ -503,4 +468,71 @@ bind flo_top flo_slot_mon #(
     .rst      (rst),
     .fence_req(fence_req),
     .cm_enable(cm_enable)
+);
+
+module flo_slot_scan #(
+    parameter int MOD_PORTS = 8,
+    parameter int CENTERS   = 8,
+    parameter int MODULES   = 8,
+    parameter int CLASSES   = 4
+) (
+    input logic clk
+);
+
+  `include "flo_defs.vh"
+
+  logic [CENTERS-1:0] credit_a, held_a, pinned_a;
+
+  // The stage-a scan of the slot monitor lives here rather than in the
+  // monitor's own generate loop, where the simulator's memory grew by about
+  // 0.3 MB a cycle at C(4,4,4) even with the monitor off.
+
+  always @(posedge clk) begin
+    if (flo_im_disp.load_a && flo_top.u_flo_slot_mon.active) begin
+      automatic logic [CENTERS-1:0] credit = '0;
+      automatic logic [CENTERS-1:0] held = '0;
+      automatic logic [CENTERS-1:0] pinned = '0;
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        for (int q = 0; q < QUEUES; q++) begin
+          automatic int i = a * QUEUES + q;
+          automatic int p = q % CLASSES;
+          if (flo_im_disp.q_nonempty[i]) begin
+            automatic bit free = flo_im_disp.q_free[i];
+            automatic
+            bit
+            stop = flo_im_disp.q_held[i] || flo_im_disp.q_avoid[i];
+            for (int j = 0; j < CENTERS; j++) begin
+              automatic bit here = flo_im_disp.q_pin[i*CENTERS+j];
+              automatic bit room;
+              if (q < UC_QUEUES) begin
+                room = flo_im_disp.cred1_uc[(j*CLASSES+p)*PORTS+q/CLASSES];
+              end else begin
+                automatic
+                logic [MODULES-1:0]
+                omset = flo_im_disp.mc_omset[(a*CLASSES+p)*MODULES+:MODULES];
+                room = &(flo_im_disp.cred1_mc[(j*CLASSES+p)*MODULES+:MODULES]
+                    | ~omset);
+              end
+              if (!free && here && stop) held[j] = 1'b1;
+              else if (!free && !here) pinned[j] = 1'b1;
+              else if (!room && !stop) credit[j] = 1'b1;
+            end
+          end
+        end
+      end
+      credit_a <= credit;
+      held_a   <= held;
+      pinned_a <= pinned;
+    end
+  end
+
+endmodule
+
+bind flo_im_disp flo_slot_scan #(
+    .MOD_PORTS(MOD_PORTS),
+    .CENTERS  (CENTERS),
+    .MODULES  (MODULES),
+    .CLASSES  (CLASSES)
+) u_slot_scan (
+    .clk(clk)
 );
