@@ -379,7 +379,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| No C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 85 minutes a line, one at a time. The last full-size run was `pause_flows` (seed 150), on the RTL before the dispatcher's class-0 retry. The unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8). The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
+| One C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 95 minutes a line, one at a time, and the simulator keeps one thread busy nearly all the time. On the shipped RTL only `pause_flows` (seed 150, 1.470%, listed above) and the CI line `zero_load_latency.c888` have run at full size. `pause_flows.hard`, the second and third seeds of `pause_flows`, the unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the class-0 bound over 100,000 cycles, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8) on it. The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
