@@ -152,8 +152,8 @@ has each run's time and memory).
 | uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
 | uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
-| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (19,000 cycles of warm-up, 6,000 measured) | not run with this method, listed below | 0.92 | `make test-long` (`unbalanced.*.c444`) |
-| unbalanced traffic, C(4,4,4), two classes, w = 0.5, 2,000 cycles | 0.921 with the window of the time, not run with the steady-state method | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (6,000 cycles measured after 35,000 cycles of warm-up at w = 0 and 0.25 and 19,000 above) | 0.9723, 0.9634, 0.9691, 0.9678, and 0.9611 at w = 1 with the slowest flow at 0.9547 of line rate (seeds 10 to 14) | 0.92, flow 0.99 at w = 1 | `make test-long` (`unbalanced.*.c444`), w = 1 listed below |
+| unbalanced traffic, C(4,4,4), two classes, w = 0.5, steady-state window | 0.9269 (seed 343) | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
 | unbalanced traffic, w = 1, C(4,8,4), 2,000 cycles | 0.981, slowest flow 0.972, with the window of the time; C(4,5,4) not run on the shipped RTL | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
 | unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
