@@ -671,3 +671,35 @@ now in the design or the reason for none, and the test or run that covers it.
      - The placement was taken back. The shipped dispatcher, with the
        retry of S7, meets 384 MHz at m = 8 with 29 ps to spare.
      - ``make synth SYN_TOP=flo_im_disp``
+   * - F7
+     - The dispatcher pipeline model (``disp_pipeline.m``) finds the bound
+       of ``URGENT_SLOTS`` + 3 eligible slots for a free class-0 queue with
+       a cell and credit broken, and ``im_disp.model`` reproduces both cases
+       at m = 4. With the class-0 cap at 0 and class-3 backlogs of banks 1
+       and 2 for OM 0 on both CMs in service, the free class-0 cell of bank 0
+       for OM 0 is dropped by the correction on every link, because the
+       matching in stage D writes OM 0 there and the location has credit for
+       one cell, and those slots never count toward the urgent rule. The
+       cell that arrived at cycle 64 was granted at cycle 811. Beside a
+       pinned class-0 backlog of bank 0, a free class-0 queue with credit is
+       offered in turn with one whose location sits at its summed cap, whose
+       dropped offers clear the count of the class, and it still waited at
+       cycle 350.
+     - serious
+     - Open. A fix counted a class-0 slot toward the urgent rule whenever
+       the offered free queue had credit, and kept the link of an urgent
+       claim dropped for the stage-D matching idle in the second pass. It met
+       both unit cases (137 and 133 cycles against 148) and left
+       ``uniform.c222`` unchanged on seeds 60, 1, 2 and 3. Its review found
+       it serious: with two free class-0 queues of a bank offered in turn,
+       each claim is dropped and its link held while the other queue claims
+       the other link, so neither is granted for 370 cycles and the held
+       links halve the bulk grants of both links. The model also breaks the
+       bound in a third way, when the grant of the bank's other free class-0
+       queue clears the count. The fix was not merged. Keeping the free
+       pointer on the urgent queue, registering the held link per bank for
+       the next slot's claim and a count that clears only when no other free
+       queue of the class is eligible are the candidates.
+     - dispatcher unit line ``im_disp.model`` (``model_hits`` and
+       ``model_count``), listed as a known issue, and ``make model``, which
+       stops at the bound
