@@ -12,8 +12,7 @@ run    first runs every named test on the unmodified RTL, which must pass and
        row's test with a cycle watchdog at one and a half times the clean
        length. A failing test, or the watchdog, kills the row. A row that does not build, or
        whose line is gone, leaves the count and is reported so. A wall-clock
-       time-out is no kill and fails the run, as does the whole run passing
-       its wall-clock limit. Rows in dv/mutants/equivalent.txt run their proof
+       time-out of a row or proof is no kill and fails the run. Rows in dv/mutants/equivalent.txt run their proof
        from dv/mutants/proofs/ instead of a test.
 """
 
@@ -39,10 +38,11 @@ PROVED = "dv/mutants/equivalent.txt"
 PROOF_DIR = "dv/mutants/proofs"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 # limits count from the moment a job holds its slot, so they are wall time of
-# a job that has a core to itself, with a wide margin for a slower machine
+# a job that has a core to itself, with a wide margin for a slower machine.
+# The target has no limit of its own, because beside other targets it may
+# wait long for its slots.
 ROW_LIMIT_S = 600
 PROOF_LIMIT_S = 900
-TARGET_LIMIT_S = 3600
 WATCHDOG_MARGIN = 1000
 ELAB_SIZE = {"MOD_PORTS": 2, "CENTERS": 2, "MODULES": 2, "CLASSES": 2}
 
@@ -238,7 +238,7 @@ def simulate(test, folder, limit, seconds):
     return passed, end, fired
 
 
-def clean_run(test, build, deadline):
+def clean_run(test, build):
     folder = os.path.join(build, "clean", test["name"])
     os.makedirs(folder, exist_ok=True)
     for name in ("rtl", "dv"):
@@ -246,7 +246,7 @@ def clean_run(test, build, deadline):
             os.symlink(os.path.abspath(name), os.path.join(folder, name))
     try:
         with slots.held():
-            passed, end, _ = simulate(test, folder, None, max(1, min(ROW_LIMIT_S, deadline - time.time())))
+            passed, end, _ = simulate(test, folder, None, ROW_LIMIT_S)
     except subprocess.TimeoutExpired:
         return test["name"], None, "wall-clock limit reached"
     if not passed:
@@ -256,7 +256,7 @@ def clean_run(test, build, deadline):
     return test["name"], end, None
 
 
-def run_row(row, build, tests, ends, deadline):
+def run_row(row, build, tests, ends):
     folder, problem = build_copy(row, build)
     if problem:
         return row, "gone", problem
@@ -268,11 +268,8 @@ def run_row(row, build, tests, ends, deadline):
     # cycle watchdog: one and a half times the simulated time of the clean run
     limit = ends[row["test"]] * 3 // 2 + WATCHDOG_MARGIN
     with slots.held():
-        seconds = min(ROW_LIMIT_S, deadline - time.time())
-        if seconds <= 0:
-            return row, "FAIL", "not run, wall-clock limit of the target reached"
         try:
-            passed, _, fired = simulate(test, folder, limit, seconds)
+            passed, _, fired = simulate(test, folder, limit, ROW_LIMIT_S)
         except subprocess.TimeoutExpired:
             return row, "FAIL", "wall-clock time-out, not a kill"
     if fired:
@@ -288,7 +285,7 @@ def read_proofs():
     return proofs
 
 
-def prove(row, build, proof, deadline):
+def prove(row, build, proof):
     folder, problem = build_copy(row, build)
     if problem:
         return row, "gone", problem
@@ -315,13 +312,10 @@ def prove(row, build, proof, deadline):
         handle.write(text)
     tool = "eqy" if name.endswith(".eqy") else "sby"
     with slots.held():
-        seconds = min(PROOF_LIMIT_S, deadline - time.time())
-        if seconds <= 0:
-            return row, "FAIL", "not run, wall-clock limit of the target reached"
         try:
             with open(os.path.join(work, "proof.log"), "w") as out:
                 proc = subprocess.run([tool, "-f", name], cwd=work, stdout=out,
-                                      stderr=subprocess.STDOUT, timeout=seconds)
+                                      stderr=subprocess.STDOUT, timeout=PROOF_LIMIT_S)
         except subprocess.TimeoutExpired:
             return row, "FAIL", f"{tool} proof cut by the wall-clock limit, undecided"
     with open(os.path.join(work, "proof.log"), errors="replace") as handle:
@@ -358,7 +352,6 @@ def read_notes(path):
 
 def run(args):
     start = time.time()
-    deadline = start + args.limit
     units = read_units()
     rows = [r for r in read_rows() if units.get(r["unit"], {}).get("joined")]
     if args.only:
@@ -383,7 +376,7 @@ def run(args):
     ends, bad = {}, 0
     needed = sorted({r["test"] for r in rows if r["test"] in tests and r["id"] not in proved})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for name, end, problem in pool.map(lambda t: clean_run(tests[t], args.build, deadline), needed):
+        for name, end, problem in pool.map(lambda t: clean_run(tests[t], args.build), needed):
             if problem:
                 print(f"FAIL clean run of {name}: {problem}", flush=True)
                 bad += 1
@@ -404,9 +397,9 @@ def run(args):
     def one(row):
         began = time.time()
         if row["id"] in proved:
-            result = prove(row, args.build, proved[row["id"]], deadline)
+            result = prove(row, args.build, proved[row["id"]])
         else:
-            result = run_row(row, args.build, tests, ends, deadline)
+            result = run_row(row, args.build, tests, ends)
         return result + (time.time() - began,)
 
     counts = {}
@@ -453,7 +446,6 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", required=True)
     run_parser.add_argument("--jobs", type=int, default=2)
-    run_parser.add_argument("--limit", type=int, default=TARGET_LIMIT_S)
     run_parser.add_argument("--only", help="comma-separated row ids")
     args = parser.parse_args()
     draw(args) if args.action == "draw" else run(args)
