@@ -71,7 +71,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-Before the cuts described there, each target alone on two pinned cores took 94 minutes in all (8,853 s of processor time). In a fresh clone of the final RTL, `.ci/run` passed lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs) and mutants (36 of 36 rows) and ran 111 test lines, of which 103 passed, the seven listed known issues failed as listed and one failed, in 35 minutes on six cores beside a second run on the other two, with 9,729 s of processor time and 12.3 GB at most. The one failing line, `fence_line_rate.c222`, was given a longer steady span afterwards and passes on four seeds. Two cores need at least 81 minutes, against the aim of 75, and the run pinned to two cores was stopped before it finished (`dv/tests/README.rst`, listed below).
+A fresh clone of commit 4aac70c ran `.ci/run` on the eight cores of the development machine alone in 24.5 minutes (1,469 s, 8,779 s of processor time, 12.5 GB at most) and passed every target: lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs), mutants (36 of 36 rows) and 111 test lines, of which 103 passed and the eight listed known issues failed as listed. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores and the dispatcher, `doc/formal.rst`),
@@ -388,7 +388,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
-| CI misses its time on two cores | The CI limit is two hours, and the aim is 30 minutes on eight cores and 75 on two. A fresh-clone `.ci/run` of the final RTL before its last test-list change took 35 minutes on six cores (beside a second `.ci/run` pinned to the other two) and 9,729 s of processor time, so two cores need at least 81 minutes. That run failed one line, `fence_line_rate.c222`, whose unfenced run changed by exactly the 0.2% limit over 6,000 cycles; the line now judges 10,000 cycles, and its four seeds pass. The run pinned to two cores was stopped in its tests, after lint (1,003 s), formal (541 s) and elab (170 s). The largest costs are the top-level tests (about 7,000 s of processor time, of which the pause tests at C(4,4,4) take about 2,000 s and the listed known issues about 900 s), lint (about 1,000 s) and coverage (about 730 s). |
+| CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows took 1,465 s of wall time beside the other targets in the eight-core run, and about 450 s of processor time in earlier runs, so two cores should need about 72 minutes, but the run was not repeated. On eight cores the final commit passed in 24.5 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, and two proofs not written | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank and the dispatcher's credits and one CM per queue without a bound (the dispatcher without fence, repair and resynchronization, which its credit and queue units cover alone), and takes about 37 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and no progress property of the dispatcher is written: the dispatcher's rules give a pinned class-0 queue no bound in slots that a proof could state (`doc/formal.rst`), and the pipeline model finds the bound of a free class-0 queue broken (listed below). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 71.5% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
