@@ -32,10 +32,14 @@ def held(count=1):
         sys.exit(f"no slot files in {folder}")
     count = max(1, min(count, len(paths)))
 
-    # a job that needs several slots keeps those it has while it waits, which
-    # cannot deadlock while the jobs of one slot never wait holding one
+    # A job that needs several slots keeps those it has while it waits. Two
+    # such jobs could then each hold part of what the other waits for, so
+    # they gather their slots one job at a time, under a gate file.
     taken = {}
+    gate = open(os.path.join(folder, "gate"), "a") if count > 1 else None
     try:
+        if gate:
+            fcntl.flock(gate, fcntl.LOCK_EX)
         while len(taken) < count:
             for path in paths:
                 if len(taken) == count:
@@ -51,8 +55,13 @@ def held(count=1):
                 taken[path] = handle
             if len(taken) < count:
                 time.sleep(POLL_S)
+        if gate:
+            gate.close()
+            gate = None
         yield
     finally:
+        if gate:
+            gate.close()
         for handle in taken.values():
             handle.close()
 
