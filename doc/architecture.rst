@@ -196,7 +196,7 @@ leaves it (E4 and F1 of the design review). Two rules that held the cap
 were built and taken back, because they lowered uniform throughput: an offer
 of each location to one bank per slot near its cap, and a grant budget per
 location and slot (E4). The check of the sum with the charges of the cycle,
-``a_summed_cap`` in ``flo_im_disp_cap``, is bound in every test but runs
+``a_summed_cap`` in ``flo_im_disp_inv``, is bound in every test but runs
 only in the lines of that case (``+location_sum``).
 
 The crosspoint banking of the CM and OM means that only one link writes a bank

@@ -568,8 +568,8 @@ now in the design or the reason for none, and the test or run that covers it.
      - dispatcher unit line ``im_disp.location`` (``location_slot`` and the
        two ``location_turns`` cases of F1) and top-level test
        ``pause_parked.together``, both with the assertions
-       ``a_location_sum`` of ``flo_im_disp_inv`` and ``a_summed_cap`` of
-       ``flo_im_disp_cap`` turned on by ``+location_sum``, listed as known
+       ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``
+       turned on by ``+location_sum``, listed as known
        issues, and ``pause_parked.together.c888`` in the long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged

@@ -251,15 +251,31 @@ module flo_im_disp_inv #(
   bit location_sum_on;
   initial location_sum_on = $test$plusargs("location_sum");
 
+  // The same sum in the credit unit, with the charges of this cycle that add
+  // a pool cell. Returns of the same cycle are not netted, so a grant may not
+  // lean on a cell still in the CM.
   for (genvar o = 0; o < MODULES; o++) begin : g_sum
     logic [BANK_LOCS-1:0] sum_ok;
+    logic [BANK_LOCS-1:0] charged_ok;
     for (genvar l = 0; l < BANK_LOCS; l++) begin : g_loc
+      logic [CENTERS-1:0] adds;
+      for (genvar j = 0; j < CENTERS; j++) begin : g_cm
+        assign adds[j] = flo_im_disp.u_credit.g_cm[j].g_om[o].g_loc[l].inc
+            && flo_im_disp.u_credit.g_cm[j].g_om[o].g_loc[l].used_reg != 0;
+      end
       assign sum_ok[l] = held_sum[o][l] + flight[o][l] <= sum_cap;
+      assign charged_ok[l] = int'(flo_im_disp.u_credit.g_total[o].g_loc[l].total_reg) + $countones(adds)
+          <= int'(sum_cap);
     end
 
     a_location_sum :
     assert property (@(posedge clk) disable iff (rst || !location_sum_on) &sum_ok)
     else $error("summed pools of OM %0d past the cap, map %h", o, ~$sampled(sum_ok));
+
+    a_summed_cap :
+    assert property (@(posedge clk) disable iff (rst || !location_sum_on) &charged_ok)
+    else $error("summed pool of OM %0d past CM_LOC_CAP with the grants in flight, map %h", o,
+                ~$sampled(charged_ok));
   end
 
 endmodule

@@ -2,7 +2,6 @@
 -f rtl/im_disp/files.f
 dv/bind/flo_im_disp_chk.sv
 dv/bind/flo_im_disp_inv.sv
-dv/bind/flo_im_disp_cap.sv
 +incdir+dv/unit/im_disp
 dv/unit/im_disp/tb_flo_im_disp.sv
 dv/unit/im_disp/tb_flo_im_disp_m8.sv
