@@ -15,14 +15,18 @@ CORNERS = ("WC", "BC")
 CHECK_FIGURES = ["design", "signal_nets", "unrouted_nets", "core_cells", "macros", "end"]
 CHECK_FIGURES += [f"{kind}_ws.{corner}" for corner in CORNERS for kind in ("setup", "hold")]
 
-# counts in the final report, each under its own heading
+# counts in the final report, each alone on a line under its own heading
 FINISH_COUNTS = {
-    "setup_violation_count": r"setup violation count (\d+)",
-    "hold_violation_count": r"hold violation count (\d+)",
-    "max_slew_violation_count": r"max slew violation count (\d+)",
-    "max_cap_violation_count": r"max cap violation count (\d+)",
-    "max_fanout_violation_count": r"max fanout violation count (\d+)",
+    "setup_violation_count": "setup violation count",
+    "hold_violation_count": "hold violation count",
+    "max_slew_violation_count": "max slew violation count",
+    "max_cap_violation_count": "max cap violation count",
+    "max_fanout_violation_count": "max fanout violation count",
 }
+
+# commands that take paths out of timing or time them otherwise
+EXCEPTIONS = ("set_false_path", "set_multicycle_path", "set_max_delay", "set_min_delay",
+              "set_disable_timing", "set_clock_groups")
 
 ROUTE_METRICS = ["detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"]
 
@@ -65,16 +69,23 @@ def check_figures(log):
 
 def finish_counts(report):
     counts = {}
-    for name, pattern in FINISH_COUNTS.items():
-        heading = re.search(rf"^finish {name}$", report, re.M)
-        if not heading:
+    for name, label in FINISH_COUNTS.items():
+        headings = list(re.finditer(rf"^finish {name}$", report, re.M))
+        if not headings:
             raise Missing(f"6_finish.rpt: no section {name}")
-        following = re.search(r"^finish \w+$", report[heading.end():], re.M)
-        section = report[heading.end():heading.end() + following.start()] if following else report[heading.end():]
-        found = re.search(pattern, section)
-        if not found:
-            raise Missing(f"6_finish.rpt: no figure under {name}")
-        counts[name] = int(found.group(1))
+        if len(headings) > 1:
+            raise Missing(f"6_finish.rpt: section {name} given {len(headings)} times")
+        start = headings[0].end()
+
+        # a section ends at the next ruler or heading, whatever its name
+        following = re.search(r"^(=+|finish .*)$", report[start:], re.M)
+        section = report[start:start + following.start()] if following else report[start:]
+        found = re.findall(rf"^{label} (.*)$", section, re.M)
+        if len(found) != 1:
+            raise Missing(f"6_finish.rpt: {len(found)} figures under {name}")
+        if not re.fullmatch(r"\d+", found[0].strip()):
+            raise Missing(f"6_finish.rpt: {name}: cannot read '{found[0]}'")
+        counts[name] = int(found[0])
     return counts
 
 
@@ -166,8 +177,8 @@ def main():
     for name, count in counts.items():
         expect(name.replace("_", " "), count, count == 0)
     expect("ports without min and max delay", len(unpaired), not unpaired)
-    exceptions = len(re.findall(r"^set_(false_path|multicycle_path)\b", sdc, re.M))
-    expect("path exceptions after placement", exceptions, exceptions == 0)
+    exceptions = len(re.findall(rf"^({'|'.join(EXCEPTIONS)})\b", sdc, re.M))
+    expect("timing exceptions after placement", exceptions, exceptions == 0)
     expect("cells, fill included", figures["core_cells"], values["core_cells"] > 0)
     expect("macros", figures["macros"], values["macros"] >= 0)
 
