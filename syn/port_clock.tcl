@@ -36,5 +36,8 @@ set_input_delay {*}$port_clock -max $io_max $inputs
 set_input_delay {*}$port_clock -min $io_min $inputs
 set_output_delay {*}$port_clock -max $io_max $outputs
 set_output_delay {*}$port_clock -min $io_min $outputs
+
+# The dequeue keeps the split of the cycle between flo_egress and flo_om that
+# the SDC gives it, because it crosses both units without a register.
 set_input_delay {*}$port_clock -max $deq_valid [get_ports -quiet -filter "direction == input" $deq_ports]
 set_output_delay {*}$port_clock -max [expr {$clock_period - $deq_valid}] [get_ports -quiet -filter "direction == output" $deq_ports]
