@@ -185,9 +185,7 @@ has each run's time and memory).
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size. Slack is the synthesis estimate of
-the layout. Area includes the RAM macros. Rows marked earlier RTL were
-synthesized before the round-robin picker, the SECDED decoder, the IM queue
-tables and the ECC statistics were restructured.
+the layout. Area includes the RAM macros.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
@@ -199,11 +197,38 @@ tables and the ECC statistics were restructured.
 | flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
 | flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
 | flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
-| flo_credit | 1,593 | 10,690 | 2,304 | 0 | 1,226 | `make synth-units`, earlier RTL |
-| flo_fence | 862 | 326 | 56 | 0 | 39 | `make synth SYN_TOP=flo_fence`, before the automatic fence |
+| flo_credit | 1,615 | 22,143 | 7,680 | 0 | 3,176 | `make synth SYN_TOP=flo_credit` |
+| flo_fence | 449 | 691 | 112 | 0 | 83 | `make synth SYN_TOP=flo_fence` |
 | flo_stats | 22 | 309,571 | 65,248 | 0 | 45,534 | `make synth-units`, before the ECC counting change |
-| flo_regs | 12 | 2,509 | 571 | 0 | 344 | `make synth-units`, before `FENCE_AUTO` |
-| flo_top at C(2,2,2), two classes, flat | 9 | 329,991 | 62,858 | 168 | 249,664 | `make gate-test` |
+| flo_stats at C(4,4,4) | 63 | 109,836 | 19,312 | 0 | 15,344 | `make synth SYN_TOP=flo_stats SYN_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4"` |
+| flo_regs | 3 | 2,534 | 579 | 0 | 349 | `make synth SYN_TOP=flo_regs` |
+| flo_top at C(2,2,2), two classes, flat | 3 | 334,023 | 63,799 | 168 | 249,956 | `make gate-test` |
+
+flo_stats has not been synthesized alone at default size on the current
+RTL. That run passed the 2.5 GB it was allowed after about 100 s and was
+stopped. The unit counts the ECC reports with one adder tree for each
+(port, class) counter and kind of error, 512 trees of 201 report bits each at
+default size. Synthesized alone as `flo_stats_ecc`, with the parameters that
+flo_stats gives it, the trees and their port and class matches measured:
+
+| Block | Slack (ps) | Cells | Registers | Area (um2) | Share of flo_stats |
+|---|---|---|---|---|---|
+| flo_stats_ecc at C(4,4,4) | 1,278 | 21,644 | 1,536 | 2,780 | 18% of area, 20% of cells |
+| flo_stats_ecc at default size | 522 | 296,956 | 7,936 | 38,188 | not measured |
+
+Measured by `make synth SYN_TOP=flo_stats_ecc SYN_LISTS="rtl/common/files.f rtl/stats/files.f"`
+with `SYN_PARAMS="SOURCES=256 DOUBLE_SOURCES=192 SINGLE_FIRST=64 LOCAL_SOURCES=16 LOCAL_DOUBLE_SOURCES=8 LOCAL_SINGLE_FIRST=8"`
+at default size (3.1 minutes, 1.9 GB) and with `MOD_PORTS=4 CENTERS=4
+MODULES=4 SOURCES=64 DOUBLE_SOURCES=48 SINGLE_FIRST=16 LOCAL_SOURCES=8
+LOCAL_DOUBLE_SOURCES=4 LOCAL_SINGLE_FIRST=4` at C(4,4,4). From C(4,4,4) to
+default size the block grows 13.7 times in area. If the rest of flo_stats
+grows with the number of ports, four times, the trees make about 43% of its
+area and 46% of its cells at default size. That is an estimate, not a
+measurement. At 60 s into the stopped run, synthesis's own rough count put
+60% of the unit's gates in these trees. They dominate its lint time:
+Verilator's `-Wall` lint of flo_stats at default size, as `make lint` runs
+it, took 64.9 s of processor time and 0.98 GB, and of `flo_stats_ecc` alone
+with the parameters above 52.4 s and 0.86 GB, without a warning in either.
 
 The rows measured by `make synth` come from its first level, where each unit
 is timed with the port budgets of `syn/flo.sdc`, the dequeue's split of the
@@ -273,9 +298,13 @@ runs from `s_apb_paddr` to `s_apb_prdata`, and flo_egress's from `quantum` to
 `deq_vld`.
 
 The netlist of the flat C(2,2,2) row passes the `multicast` test from X in
-the simulator with the kit's cell models (`make gate-test`). Every control
-output is known from the first cycle after reset on, which the top-level
-checker asserts.
+the simulator with the kit's cell models (`make gate-test`, 2.6 minutes and
+1.7 GB with its synthesis). Every control output is known from the first
+cycle after reset on, which the top-level checker asserts. To show that this
+check is evaluated on the netlist, a copy of the checker was given an
+assertion that every control output is still unknown in the first cycle after
+reset, and it failed in that cycle. A second added assertion, that no control
+output is unknown while reset is held, passed.
 
 ### Layout
 
@@ -385,7 +414,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | `flo_im_disp` misses 384 MHz at m = 12 and 16 | At m = 8 it meets the clock with 29 ps to spare on the shipped RTL (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.4 GB), 43 ps before the class-0 retry, where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. The class-0 retry, which adds the kept class-0 requests to the pinned level of the second pass and a class-0 term to the choice of the granted queue in stage C, on the worst path above, and the offer of each unicast location to one bank, a register and a compare of the summed count read by stage A, have not been synthesized either. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
-| Some unit synthesis rows predate the last RTL changes | flo_credit, flo_stats, flo_fence and flo_regs, which `make synth` builds inside the top level rather than alone. |
+| flo_stats not synthesized alone at default size on the current RTL | `make synth SYN_TOP=flo_stats` passed 2.5 GB within 100 s and was stopped. Its row is of the RTL before the ECC counting change. At C(4,4,4) it meets the clock with 63 ps to spare. `make synth` builds it inside the top level. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows took 1,465 s of wall time beside the other targets in the eight-core run, and about 450 s of processor time in earlier runs, so two cores should need about 72 minutes, but the run was not repeated. On eight cores the final commit passed in 24.5 minutes. |
