@@ -157,6 +157,11 @@ typedef struct {
     int start;
     int stop;
     double credit;
+    double keep;
+    double kept;
+    int hold_from;
+    int hold_until;
+    int held;
     int remain[MAX_PORTS];
     int burst_dst[MAX_PORTS];
     int burst_cls[MAX_PORTS];
@@ -293,11 +298,21 @@ static struct {
     int verbose;
 } m;
 
-/* cells per (source, destination, class) delivered in the window, and a saved copy */
+#define FLOW_SAMPLE_CYCLES 250
+#define FLOW_SAMPLES_MAX 400
+
+/* cells per (source, destination, class) delivered in the window, and a saved copy; the
+   counts per FLOW_SAMPLE_CYCLES of the window as well, when it is short enough */
 static struct {
     long delivered[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
     long baseline[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
     int valid;
+    int span;
+    int bins;
+    int *binned;
+    int baseline_span;
+    int baseline_bins;
+    int *baseline_binned;
 } flows;
 
 static uint64_t rng_next(void)
@@ -434,6 +449,13 @@ static int32_t cell_new(int src, int dst, int cls, int kind)
     h |= dest | (mc << HDR_MC_BIT) | (cls_field << HDR_CLASS_LSB) | (len << HDR_LEN_LSB);
     c->header = h;
     return id;
+}
+
+/* the draws of cell_new for a good cell, so a cell left out keeps every later cell as it was */
+static void cell_skip(void)
+{
+    rng_next();
+    rng_below(MAX_PAYLOAD);
 }
 
 static int32_t cell_new_multicast(int src, int group, int cls)
@@ -936,7 +958,10 @@ static void generate(void)
     if ((m.now - m.epoch) & 1) return;
     for (int g = 0; g < m.ngen; g++) {
         generator_t *gen = &m.gen[g];
+        if (gen->held && m.now >= gen->hold_until)
+            for (; gen->held > 0; gen->held--) enqueue_good(gen->src, gen->dst, gen->class_low);
         if (m.now < gen->start || (gen->stop >= 0 && m.now >= gen->stop)) continue;
+        int hold = m.now >= gen->hold_from && m.now < gen->hold_until;
         for (int src = 0; src < m.ports; src++) {
             if (gen->src >= 0 && gen->src != src) continue;
             if (gen->kind == GEN_MULTICAST) {
@@ -947,12 +972,27 @@ static void generate(void)
                 gen->credit += gen->load;
                 if (gen->credit >= 1.0) {
                     gen->credit -= 1.0;
-                    enqueue_good(src, gen->dst, gen->class_low);
+                    gen->kept += gen->keep;
+                    if (gen->kept < 1.0 || hold)
+                        cell_skip();
+                    else
+                        enqueue_good(src, gen->dst, gen->class_low);
+                    if (gen->kept >= 1.0) {
+                        gen->kept -= 1.0;
+                        gen->held += hold;
+                    }
                 }
                 continue;
             }
             if (gen->kind == GEN_FLOW) {
-                if (gen->load >= 1.0 || rng_unit() < gen->load) enqueue_good(src, gen->dst, gen->class_low);
+                double draw = gen->load >= 1.0 ? 0.0 : rng_unit();
+                if (draw < gen->load) {
+                    if (draw >= gen->load * gen->keep || hold)
+                        cell_skip();
+                    else
+                        enqueue_good(src, gen->dst, gen->class_low);
+                    gen->held += hold && draw < gen->load * gen->keep;
+                }
                 continue;
             }
             int span = gen->class_high - gen->class_low + 1;
@@ -1110,6 +1150,9 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
         m.delivered_src[c->src]++;
         m.delivered_dst[c->dst]++;
         flows.delivered[flow_index(c->src, c->dst, c->cls)]++;
+        if (flows.binned)
+            flows.binned[(long)flow_index(c->src, c->dst, c->cls) * flows.bins +
+                         (m.now - m.window_low) / FLOW_SAMPLE_CYCLES]++;
     }
 }
 
@@ -1355,6 +1398,7 @@ void flo_model_add_flow(int src, int dst, int cls, double load, int start, int s
     generator_t *g = &m.gen[m.ngen++];
     memset(g, 0, sizeof *g);
     g->kind = GEN_FLOW;
+    g->keep = 1.0;
     g->src = src;
     g->dst = dst;
     g->class_low = cls;
@@ -1369,6 +1413,20 @@ void flo_model_add_paced(int src, int dst, int cls, double load, int start, int 
 {
     flo_model_add_flow(src, dst, cls, load, start, stop);
     if (m.gen[m.ngen - 1].kind == GEN_FLOW) m.gen[m.ngen - 1].kind = GEN_PACED;
+}
+
+/* the last flow offers only keep of its cells, and those it draws from cycle from_cycle on are
+   offered together at cycle to_cycle; other flows draw the same cells as without the mark */
+void flo_model_mark_last(double keep, int from_cycle, int to_cycle)
+{
+    if (m.ngen == 0 || (m.gen[m.ngen - 1].kind != GEN_FLOW && m.gen[m.ngen - 1].kind != GEN_PACED)) {
+        fail("mark: the last generator is not a flow");
+        return;
+    }
+    generator_t *gen = &m.gen[m.ngen - 1];
+    gen->keep = keep;
+    gen->hold_from = from_cycle;
+    gen->hold_until = to_cycle;
 }
 
 void flo_model_inject(int src, int dst, int cls) { enqueue_good(src, dst, cls); }
@@ -1414,6 +1472,13 @@ void flo_model_window(int low, int high)
     memset(m.delivered_mc_pair, 0, sizeof m.delivered_mc_pair);
     memset(m.offered_mc_pair, 0, sizeof m.offered_mc_pair);
     memset(flows.delivered, 0, sizeof flows.delivered);
+
+    free(flows.binned);
+    flows.binned = NULL;
+    flows.span = high - low;
+    flows.bins = (flows.span + FLOW_SAMPLE_CYCLES - 1) / FLOW_SAMPLE_CYCLES;
+    if (flows.bins <= 0 || flows.bins > FLOW_SAMPLES_MAX) flows.bins = 0;
+    if (flows.bins) flows.binned = calloc((size_t)m.ports * m.ports * m.classes * flows.bins, sizeof(int));
 }
 
 void flo_model_clear_latency(void)
@@ -1539,6 +1604,12 @@ void flo_model_save_flow_baseline(void)
 {
     memcpy(flows.baseline, flows.delivered, sizeof flows.baseline);
     flows.valid = 1;
+    free(flows.baseline_binned);
+    flows.baseline_binned = flows.binned;
+    flows.baseline_bins = flows.bins;
+    flows.baseline_span = flows.span;
+    flows.binned = NULL;
+    flows.bins = 0;
     memset(m.pause_seen, 0, sizeof m.pause_seen);
 }
 
@@ -1576,6 +1647,103 @@ int flo_model_flow_change(int min_cells)
            compared, 100.0 * sum / compared, s, d, worst_flow % m.classes, flows.delivered[worst_flow],
            flows.baseline[worst_flow]);
     return (int)(worst * 1e6);
+}
+
+/* cumulative delivered count of a flow at sample k, the window start being sample 0 */
+static long flow_sample(const int *binned, int bins, int flow, int k)
+{
+    long total = 0;
+    for (int j = 0; j < k && j < bins; j++) total += binned[(long)flow * bins + j];
+    return total;
+}
+
+static double magnitude(double x) { return x < 0.0 ? -x : x; }
+
+static int sample_cycle(int span, int k) { return k * FLOW_SAMPLE_CYCLES < span ? k * FLOW_SAMPLE_CYCLES : span; }
+
+/* least-squares slope of the cumulative count over the window's samples, in cells per cycle */
+static double flow_slope(const int *binned, int bins, int span, int flow)
+{
+    double t_sum = 0.0, c_sum = 0.0, tt_sum = 0.0, tc_sum = 0.0;
+    long count = 0;
+    for (int k = 0; k <= bins; k++) {
+        double t = sample_cycle(span, k);
+        if (k > 0) count += binned[(long)flow * bins + k - 1];
+        t_sum += t;
+        c_sum += (double)count;
+        tt_sum += t * t;
+        tc_sum += t * (double)count;
+    }
+    double n = bins + 1;
+    return (n * tc_sum - t_sum * c_sum) / (n * tt_sum - t_sum * t_sum);
+}
+
+static void flow_quarters(int flow, double count_change, double rate_change)
+{
+    int bins = flows.bins;
+    printf("flow comparison: src %d dst %d class %d, %ld cells against %ld, count %+.3f%%, rate %+.3f%%, "
+           "difference at",
+           flow / (m.ports * m.classes), flow / m.classes % m.ports, flow % m.classes, flows.delivered[flow],
+           flows.baseline[flow], 100.0 * count_change, 100.0 * rate_change);
+    for (int q = 1; q <= 4; q++) {
+        int k = (q * bins + 2) / 4;
+        printf(" %d:%+ld", sample_cycle(flows.span, k),
+               flow_sample(flows.binned, bins, flow, k) - flow_sample(flows.baseline_binned, bins, flow, k));
+    }
+    printf(" cycles:cells\n");
+}
+
+/* worst change of delivery rate in parts per million over the flows that flo_model_flow_change
+   compares, with the count of the most changed flows by each measure at every quarter of the window */
+int flo_model_flow_rate_change(int min_cells)
+{
+    enum { SHOWN = 3 };
+    static double count_change[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+    static double rate_change[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+    static int compared[MAX_PORTS * MAX_PORTS * MAX_CLASSES];
+    int total = 0;
+    if (!flows.valid || !flows.binned || !flows.baseline_binned || flows.bins != flows.baseline_bins ||
+        flows.span != flows.baseline_span) {
+        fail("flow comparison: the two runs were not sampled over windows of one length");
+        return -1;
+    }
+    for (int s = 0; s < m.ports; s++) {
+        for (int d = 0; d < m.ports; d++) {
+            for (int p = 0; p < m.classes; p++) {
+                int i = flow_index(s, d, p);
+                if (m.pause_seen[d * m.classes + p] || flows.baseline[i] < min_cells) continue;
+                double base = flow_slope(flows.baseline_binned, flows.bins, flows.span, i);
+                double paused = flow_slope(flows.binned, flows.bins, flows.span, i);
+                count_change[total] = (double)(flows.delivered[i] - flows.baseline[i]) / (double)flows.baseline[i];
+                rate_change[total] = (paused - base) / base;
+                compared[total++] = i;
+            }
+        }
+    }
+    if (total == 0) {
+        fail("flow comparison: no unpaused flow delivered %d cells in the saved run", min_cells);
+        return -1;
+    }
+
+    /* most changed flows, by count then by rate */
+    double worst_rate = 0.0;
+    for (int measure = 0; measure < 2; measure++) {
+        double *change = measure ? rate_change : count_change;
+        int shown[SHOWN];
+        printf("flow comparison: most changed flows by %s\n", measure ? "rate" : "count");
+        for (int n = 0; n < SHOWN && n < total; n++) {
+            int best = -1;
+            for (int j = 0; j < total; j++) {
+                int taken = 0;
+                for (int k = 0; k < n; k++) taken |= shown[k] == j;
+                if (!taken && (best < 0 || magnitude(change[j]) > magnitude(change[best]))) best = j;
+            }
+            shown[n] = best;
+            flow_quarters(compared[best], count_change[best], rate_change[best]);
+        }
+        if (measure) worst_rate = magnitude(change[shown[0]]);
+    }
+    return (int)(worst_rate * 1e6);
 }
 
 /* cells still owed at the end: each is a loss */

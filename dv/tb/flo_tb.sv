@@ -1599,21 +1599,25 @@ module flo_tb #(
 
   // full-size acceptance
 
-  // one run of a pause comparison: reset, the same arrivals, pauses only in the second run
+  // one run of a pause comparison: reset, the same arrivals, pauses only in the second run, where
+  // the marked flow offers only scale of its cells and holds those of the last hold cycles to the
+  // window end
   task automatic pause_run(int run, int pairs, int pause_ports[8], int pause_classes[8], int warm,
                            input int sources[$], input int targets[$], input int classes[$],
-                           input real loads[$], input bit paced[$]);
+                           input real loads[$], input bit paced[$], input int marked = -1,
+                           input real scale = 1.0, input int hold = 0);
     int start;
+    int stop;
     apply_reset(4);
     flo_model_restart(seed);
     start = cycle + 1;
+    stop = start + warm + cycles;
     foreach (sources[i]) begin
       if (paced[i])
-        flo_model_add_paced(sources[i], targets[i], classes[i], loads[i], start,
-                            start + warm + cycles);
+        flo_model_add_paced(sources[i], targets[i], classes[i], loads[i], start, stop);
       else
-        flo_model_add_flow(sources[i], targets[i], classes[i], loads[i], start,
-                           start + warm + cycles);
+        flo_model_add_flow(sources[i], targets[i], classes[i], loads[i], start, stop);
+      if (run == 1 && i == marked) flo_model_mark_last(scale, stop - hold, stop);
     end
     set_window(start + warm, start + warm + cycles);
     if (run == 1)
@@ -1645,8 +1649,14 @@ module flo_tb #(
     int classes[$];
     real loads[$];
     bit paced[$];
-    int change;
+    int count_change;
+    int rate_change;
+    int gated;
+    int marked = -1;
+    int slow = 0;
+    int hold = 0;
     bit hard = $test$plusargs("hard");
+    bit gate_count = $test$plusargs("gate_count");
     string placement = hard ? "hard" : "random";
 
     if (!hard) begin
@@ -1702,17 +1712,37 @@ module flo_tb #(
     for (int i = 0; i < pairs; i++)
       $display("pause_flows: pair %0d is port %0d class %0d", i, pause_ports[i], pause_classes[i]);
 
+    // measurement check: in the paused run only, the first flow to no paused pair offers slow
+    // percent fewer cells, or holds its cells of the last hold cycles to the window end
+    void'($value$plusargs("slow_flow=%d", slow));
+    void'($value$plusargs("late_flow=%d", hold));
+    if (slow > 0 || hold > 0) begin
+      foreach (sources[i]) begin
+        bit reaches_pause = 0;
+        for (int j = 0; j < pairs; j++)
+        if (targets[i] == pause_ports[j] && classes[i] == pause_classes[j]) reaches_pause = 1;
+        if (!reaches_pause && marked < 0) marked = i;
+      end
+      $display("pause_flows: flow src %0d dst %0d class %0d offers %0d%% fewer cells and holds its last %0d cycles",
+               sources[marked], targets[marked], classes[marked], slow, hold);
+    end
+
     for (int run = 0; run < 2; run++)
       pause_run(run, pairs, pause_ports, pause_classes, warm, sources, targets, classes, loads,
-                paced);
-    change = flo_model_flow_change(100);
-    $display("RESULT pause_flows placement=%s pairs=%0d max_change=%.3f%% limit=1%%", placement,
-             pairs, real'(change) / 1e4);
-    check(change >= 0 && change < 10000, $sformatf(
-          "with %0d pairs paused (%s placement) an unpaused flow changed throughput by %.3f%%",
+                paced, marked, 1.0 - slow / 100.0, hold);
+    count_change = flo_model_flow_change(100);
+    rate_change = flo_model_flow_rate_change(100);
+    gated = gate_count ? count_change : rate_change;
+    $display(
+        "RESULT pause_flows placement=%s pairs=%0d max_change_count=%.3f%% max_change_rate=%.3f%% gate=%s limit=1%%",
+        placement, pairs, real'(count_change) / 1e4, real'(rate_change) / 1e4,
+        gate_count ? "count" : "rate");
+    check(count_change >= 0 && rate_change >= 0 && gated < 10000, $sformatf(
+          "with %0d pairs paused (%s placement) an unpaused flow changed its %s by %.3f%%",
           pairs,
           placement,
-          real'(change) / 1e4
+          gate_count ? "delivered count" : "delivery rate",
+          real'(gated) / 1e4
           ));
   endtask
 

@@ -158,6 +158,12 @@ package flo_tb_pkg;
   );
   import "DPI-C" function void flo_model_save_flow_baseline();
   import "DPI-C" function int flo_model_flow_change(input int min_cells);
+  import "DPI-C" function int flo_model_flow_rate_change(input int min_cells);
+  import "DPI-C" function void flo_model_mark_last(
+    input real keep,
+    input int  from_cycle,
+    input int  to_cycle
+  );
 
   // small generator, so runs repeat in every simulator
   class flo_random;
