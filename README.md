@@ -161,7 +161,7 @@ has each run's time and memory).
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
-| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.5201, 0.5136, 0.5345 and 0.5300 on seeds 144, 1, 2 and 3 at C(2,2,2) (fenced 0.496 to 0.500 of line rate), the unfenced run steady over 10,000 cycles from the request; at C(4,4,4) 0.7770, 0.7763 and 0.7652 on seeds 143, 1 and 2 (fenced 0.750 to 0.751 of line rate), each unfenced run steady over 10,000 cycles after 25,000 of warm-up, and 0.7784 on seed 3, whose unfenced run was not steady (listed below) | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444` and its `.s1` to `.s3`) |
+| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.5201, 0.5136, 0.5345 and 0.5300 on seeds 144, 1, 2 and 3 at C(2,2,2) (fenced 0.496 to 0.500 of line rate), the unfenced run steady over 10,000 cycles from the request; at C(4,4,4) 0.7770, 0.7763 and 0.7652 on seeds 143, 1 and 2 (fenced 0.750 to 0.751 of line rate), each unfenced run steady over 10,000 cycles after 25,000 of warm-up, and 0.7678 on seed 3, whose unfenced run needed 40,000 | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444` and its `.s1` to `.s3`) |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*.c222`), `make test-long` (`flush*` at C(4,4,4)) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double.c222`, `ecc_multicast.c222`), `make test-long` (`ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
