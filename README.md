@@ -92,10 +92,10 @@ parentheses ran that line of its list.
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
 | 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.470% worst flow change (seed 150), no loss or reordering; every flow over 1% has the same cells delivered plus owed at the window's end in both runs (c) | below 1% | `make test-long` (`pause_flows`), listed below |
-| 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | `make test-long` (`pause_flows.hard`) |
+| 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering (d) | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
-| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.951 of line rate, slowest flow 0.9425 (port 42) (b) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
+| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window (d) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | 0.8595 of line rate, drained in 192 cycles, no loss or reordering (a) | 7/8 of line rate | `make test-long` (`fence_line_rate`), listed below |
@@ -116,8 +116,9 @@ flows changed by cells in flight at the window's end, up to 21 cells where 1%
 is 14, so by the resolution rule of the interface specification a window of
 20,000 cycles cannot resolve 1% for them. The same seed gave 0.923% on the RTL
 before the class-0 retry and 1.172% before the registered caps and the spread
-rule. No other row of this table has run on the shipped dispatcher, and none
-with the steady-state method.
+rule. (d) Measured on the RTL of commit bed3cc3, run straight in the
+simulator on two cores beside other jobs, without the pause monitor
+(`dv/tests/README.rst` gives each run's time and memory).
 
 A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and about
 5 GB while it runs. The `pause_flows` run above, two runs of 22,000 cycles,
