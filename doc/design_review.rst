@@ -696,10 +696,31 @@ now in the design or the reason for none, and the test or run that covers it.
        the other link, so neither is granted for 370 cycles and the held
        links halve the bulk grants of both links. The model also breaks the
        bound in a third way, when the grant of the bank's other free class-0
-       queue clears the count. The fix was not merged. Keeping the free
-       pointer on the urgent queue, registering the held link per bank for
-       the next slot's claim and a count that clears only when no other free
-       queue of the class is eligible are the candidates.
+       queue clears the count. The fix was not merged.
+
+       A second fix counted every slot in which the bank offered a free
+       class-0 queue with credit, kept the count on a free class-0 grant while
+       stage A saw another eligible free class-0 queue, kept the free pointer
+       on the queue whose count would be urgent in the next slot, and
+       registered the claimed link per bank for that slot's claim, with no
+       bulk cell of the bank on it in the second pass. It met ``model_hits``,
+       ``model_count`` and a case of two free queues offered in turn (137, 131
+       and 141 cycles against 148, bulk grants 145 of 148 on both links), met
+       384 MHz at m = 8 with 25 ps to spare, and left ``uniform.c222``
+       unchanged on the four seeds. Its review found two serious faults. The
+       kept count still rose by one on such a grant, so with every bank of an
+       IM sending class 0 at one cell per slot on two CMs the count stuck at
+       its limit and one bank was granted 31 cells in 1,660 cycles against 341
+       before, and a bank streaming class 0 to 15 ports in turn waited up to
+       29 cycles against 5. The model also breaks the bound at a pinned
+       class-0 queue that the stage-D matching drops every other slot while
+       the slots between go to the urgent claim of the bank's other queue. A
+       model run that bounds only pinned slots shows this case on the RTL
+       before either fix, so a pinned class-0 queue needs a bound of its own.
+       The second fix was not merged. Holding the count, not raising it, on a
+       grant with another queue eligible and in a slot whose free class-0
+       candidate is the queue granted in stage D are the review's candidates,
+       and with both the model still failed at a later trace.
      - dispatcher unit line ``im_disp.model`` (``model_hits`` and
        ``model_count``), listed as a known issue, and ``make model``, which
        stops at the bound

@@ -427,7 +427,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | The rate after a fence is not measured at C(8,8,8) | With both runs at load 1.0, the fenced rate 1,000 to 2,000 cycles after the request is 0.5136 to 0.5345 of the unfenced rate over four seeds at C(2,2,2) (`fence_line_rate.c222`, limit 0.5) and 0.7652 to 0.7770 over four seeds at C(4,4,4) (`fence_line_rate.c444` and its `.s1` to `.s3`, limit 0.75), seed 3 after a warm-up of 40,000 cycles. The C(8,8,8) line has not been run in this form (0.8595 of line rate in the single-run form before the IM park cap). |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow runs at 0.9425 of line rate at C(8,8,8) (before the registered caps and the spread rule) and 0.959 at C(4,4,4), against 0.99. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | The summed CM location cap can be passed within a slot | Queues of one location pinned to different CMs can all be granted in one slot and take the location up to n - 1 pool cells past `CM_LOC_CAP` (E4 of `doc/design_review.rst`). An offer of each location to one bank per slot near its cap held the cap, but lowered `uniform.c222` over steady windows to a worst seed of 0.9812 against 0.9894, so it was taken back. A grant budget per location and slot also held it, but gave 0.9898, 0.9933, 0.9905 and 0.9926 on seeds 60, 1, 2 and 3 against 0.9930, 0.9894, 0.9949 and 0.9935, seeds 60 and 2 falling by more than the standard deviation over the seeds (0.0023), and was taken back too. Its tests, `im_disp.location` and `pause_parked.together` (which keeps its flow at 0.000% change and fails by the assertions), are listed. |
-| The class-0 bound of a free queue can be broken | The dispatcher pipeline model finds a free class-0 queue with a cell and credit ungranted for more than `URGENT_SLOTS` + 3 eligible slots: dropped offers neither count toward the urgent rule nor keep the wait count of the class (F7 of `doc/design_review.rst`). The unit line `im_disp.model` reproduces both cases at m = 4: a cell that arrived at cycle 64 was granted at cycle 811, and another still waited at cycle 350, against 148. A fix met both cases and left `uniform.c222` unchanged, but its review found that two free class-0 queues of a bank offered in turn are still starved and lose half the bulk grants of their links, so it was not merged. The top-level class-0 lines pass (`class0_free_queue` and `class0_latency.short` at 33 cycles, limit 96). |
+| The class-0 bound of a free queue can be broken | The dispatcher pipeline model finds a free class-0 queue with a cell and credit ungranted for more than `URGENT_SLOTS` + 3 eligible slots: dropped offers neither count toward the urgent rule nor keep the wait count of the class (F7 of `doc/design_review.rst`). The unit line `im_disp.model` reproduces both cases at m = 4: a cell that arrived at cycle 64 was granted at cycle 811, and another still waited at cycle 350, against 148. A fix met both cases and left `uniform.c222` unchanged, but its review found that two free class-0 queues of a bank offered in turn are still starved and lose half the bulk grants of their links, so it was not merged. A second fix counted every dropped offer with credit, kept the count on a free grant while another free class-0 queue was eligible, kept the free pointer on the queue about to turn urgent and reused its claimed link in the next slot with no bulk cell of the bank on it. It met the two cases and a third with two such queues (137, 131 and 141 cycles, bulk grants 145 of 148 on both links) and left `uniform.c222` unchanged, but its review found the count rising on every such grant, so that with every bank of an IM sending class 0 at one cell per slot on two CMs one bank was granted 31 cells in 1,660 cycles against 341 before, and the model still breaks the bound at a pinned class-0 queue, a case that existed before either fix. It was not merged either. The top-level class-0 lines pass (`class0_free_queue` and `class0_latency.short` at 33 cycles, limit 96). |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
 | Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing failed the line-rate phase of `lost_return`, `contain_cm_om` and `ecc_double` at C(3,3,3) with other seeds. A build that also counted a backlogged pinned queue as stalled when its module lacked room for two cells while another had room made the hold fire, but the input modules then moved in step between the same two modules: three flows fell to 0.31 of line rate and `uniform` to 0.983, so it was not kept. Re-placement after a hold would have to spread the input modules apart. |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
