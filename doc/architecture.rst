@@ -507,6 +507,12 @@ slot) and links (ordered least loaded first). The free sub-pass moves the
 banks that have a free request to the top, whether or not the pinned sub-pass
 took them, so that a lone free request meets the least-loaded link first.
 
+The ``resync`` input reaches the credit counters through a register, so a
+resynchronized CM has its counts cleared a cycle after the request. The CM is
+then drained and out of service, and the fence unit enables it again only
+some cycles later, so no charge or return for it falls in that cycle and the
+counts stay exact.
+
 A class-0 grant that the correction does not confirm is dropped, and its bank
 and link are offered to the second pass. For example, bank 0 holds one class-0
 cell in queue q and is granted q on link 1 in slot s. In slot s+1, stage A has

@@ -103,9 +103,10 @@ module flo_im_disp_inv #(
         end
       end
 
-      // a resynchronization clears every count toward its module
+      // a resynchronization clears every count toward its module, in the
+      // credit block a cycle after the request
       for (int j = 0; j < CENTERS; j++) begin
-        if (flo_im_disp.resync[j]) begin
+        if (flo_im_disp.u_credit.resync_reg[j]) begin
           for (int o = 0; o < MODULES; o++) begin
             for (int l = 0; l < BANK_LOCS; l++) begin
               if (location_cells[j][o][l] > 1) held_sum[o][l] -= location_cells[j][o][l] - 1;

@@ -101,17 +101,21 @@ module fv_im_credit #(
   // module was lost since its last resynchronization
   logic [CENTERS-1:0][MODULES-1:0][BANK_LOCS-1:0][SHADOW_W-1:0] cells;
   logic [CENTERS-1:0] lost;
+  logic [CENTERS-1:0] resync_late;
   logic [CENTERS-1:0] cleared;
 
+  // the unit clears its counts in the cycle after the request
   always_ff @(posedge clk) begin
     if (rst) begin
       cells <= '0;
       lost <= '0;
+      resync_late <= '0;
       cleared <= '0;
     end else begin
-      cleared <= resync;
+      resync_late <= resync;
+      cleared <= resync_late;
       for (int j = 0; j < CENTERS; j++) begin
-        if (resync[j]) lost[j] <= 1'b0;
+        if (resync_late[j]) lost[j] <= 1'b0;
         else if (|ret_lost[j*MODULES+:MODULES]) lost[j] <= 1'b1;
         for (int o = 0; o < MODULES; o++) begin
           for (int l = 0; l < BANK_LOCS; l++) begin
@@ -127,7 +131,8 @@ module fv_im_credit #(
 
   // The dispatcher charges a location only with room for one more cell, and
   // a return, delivered or lost, belongs to a copy in that location. At a
-  // resynchronization the module has been drained and gets no charge.
+  // resynchronization the module has been drained and gets no charge or
+  // return, in the cycle of the request and the one after it.
   always_comb begin
     if (rst) assume (charge_vld == '0 && ret_vld == '0 && ret_lost == '0 && resync == '0);
     for (int j = 0; j < CENTERS; j++) begin
@@ -152,7 +157,7 @@ module fv_im_credit #(
         assume (!(ret_vld[e] && ret_lost[e]));
         if (ret_vld[e] || ret_lost[e]) assume (l < BANK_LOCS && cells[j][o][l] != 0);
       end
-      if (resync[j]) begin
+      if (resync[j] || resync_late[j]) begin
         assume (!charge_vld[j] && ret_vld[j*MODULES+:MODULES] == '0
             && ret_lost[j*MODULES+:MODULES] == '0 && cells[j] == '0);
       end
@@ -253,6 +258,7 @@ module fv_im_credit #(
   always_comb begin
     if (!rst) begin
       a_no_fault : assert (u_credit.fault == '0);
+      a_resync_reg : assert (u_credit.resync_reg == resync_late);
       h_caps : assert (caps_ok);
     end
   end

@@ -69,6 +69,17 @@ module flo_im_credit #(
     end
   endgenerate
 
+  // Resynchronization a cycle after the request, because the held pool cells
+  // summed over the center modules do not fit the cycle behind the input. The
+  // module is drained and out of service then, and no charge or return for it
+  // can arrive until several cycles after the request.
+  reg [CENTERS-1:0] resync_reg;
+
+  always @(posedge clk) begin
+    if (rst) resync_reg <= {CENTERS{1'b0}};
+    else resync_reg <= resync;
+  end
+
   wire [CENTERS*MODULES*BANK_LOCS-1:0] fault;
   wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_plus;
   wire [CENTERS*MODULES*BANK_LOCS-1:0] pool_minus;
@@ -145,11 +156,11 @@ module flo_im_credit #(
           end
 
           always @(posedge clk) begin
-            if (rst || resync[j]) used_reg <= {USED_W{1'b0}};
+            if (rst || resync_reg[j]) used_reg <= {USED_W{1'b0}};
             else used_reg <= used_next;
           end
 
-          assign pool_held[(ENTRY*BANK_LOCS+l)*USED_W+:USED_W] = (resync[j] && used_reg > 1) ?
+          assign pool_held[(ENTRY*BANK_LOCS+l)*USED_W+:USED_W] = (resync_reg[j] && used_reg > 1) ?
               used_reg - 1'b1 : {USED_W{1'b0}};
 
           // room for one more cell, and for two
@@ -170,7 +181,7 @@ module flo_im_credit #(
 
         // cells of this input module in the crosspoint bank, a hint only
         always @(posedge clk) begin
-          if (rst || resync[j]) begin
+          if (rst || resync_reg[j]) begin
             bank_reg <= {BANK_W{1'b0}};
           end else if (charge_vld[j] && charge_om[ENTRY] && !ret_vld[ENTRY]) begin
             bank_reg <= bank_reg + 1'b1;
@@ -182,7 +193,7 @@ module flo_im_credit #(
 
         // one charge and one return per crosspoint bank and cycle
         always @(posedge clk) begin
-          if (rst || resync[j]) begin
+          if (rst || resync_reg[j]) begin
             pool_reg <= {POOL_W{1'b0}};
             cls_reg  <= {CLASSES * CLS_W{1'b0}};
           end else begin
@@ -202,7 +213,7 @@ module flo_im_credit #(
       assign load_fault[j] = (load_reg + charge_copies) < return_copies;
 
       always @(posedge clk) begin
-        if (rst || resync[j]) load_reg <= {LOAD_W{1'b0}};
+        if (rst || resync_reg[j]) load_reg <= {LOAD_W{1'b0}};
         else load_reg <= load_reg + charge_copies - return_copies;
       end
 
