@@ -507,6 +507,11 @@ slot) and links (ordered least loaded first). The free sub-pass moves the
 banks that have a free request to the top, whether or not the pinned sub-pass
 took them, so that a lone free request meets the least-loaded link first.
 
+The queue that a grant selects is computed for every level and link from the
+registers of stage B, beside the pass, so a grant of stage C only selects it.
+Stage C maps the grants back through copies of the bank rotation and the link
+order taken at the end of stage B.
+
 The ``resync`` input reaches the credit counters through a register, so a
 resynchronized CM has its counts cleared a cycle after the request. The CM is
 then drained and out of service, and the fence unit enables it again only

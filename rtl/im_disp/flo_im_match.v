@@ -385,27 +385,45 @@ module flo_im_match #(
       .col_left(cols_c)
   );
 
-  // back to banks and links
+  // Copies of the bank and link orders for stage C, which keep the rotation's
+  // adders and the rank inputs off the path from the pass to the grants.
+  reg [MOD_PORTS*MOD_PORTS-1:0] row_of_reg;
+  reg [CENTERS*CENTERS-1:0] rank_c_reg;
+
+  always @(posedge clk) begin
+    if (rst) begin
+      row_of_reg <= {MOD_PORTS * MOD_PORTS{1'b0}};
+      rank_c_reg <= {CENTERS * CENTERS{1'b0}};
+    end else if (load_b) begin
+      row_of_reg <= row_of;
+      rank_c_reg <= rank;
+    end
+  end
+
+  // back to banks and links, the bank's row first and then the link's column
   wire [LEVELS*CELLS-1:0] grid_gnt = {free1_grant, pin1_grant, free0_reg, pin0_reg};
   wire [LEVELS*CELLS-1:0] link_gnt;
   generate
     for (lv = 0; lv < LEVELS; lv = lv + 1) begin : g_back
       for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_a
-        for (j = 0; j < CENTERS; j = j + 1) begin : g_j
-          reg bit_value;
-          integer bi;
-          integer br;
-          always @* begin
-            bit_value = 1'b0;
-            for (bi = 0; bi < MOD_PORTS; bi = bi + 1) begin
-              for (br = 0; br < CENTERS; br = br + 1) begin
-                bit_value = bit_value | (grid_gnt[lv*CELLS+bi*CENTERS+br] && row_of[a*MOD_PORTS+bi]
-                    && rank[j*CENTERS+br]);
-              end
+        reg [CENTERS-1:0] row_gnt;
+        reg [CENTERS-1:0] bank_gnt;
+        integer bi;
+        integer br;
+        integer bj;
+        always @* begin
+          row_gnt = {CENTERS{1'b0}};
+          for (bi = 0; bi < MOD_PORTS; bi = bi + 1) begin
+            if (row_of_reg[a*MOD_PORTS+bi]) row_gnt = row_gnt | grid_gnt[lv*CELLS+bi*CENTERS+:CENTERS];
+          end
+          for (bj = 0; bj < CENTERS; bj = bj + 1) begin
+            bank_gnt[bj] = 1'b0;
+            for (br = 0; br < CENTERS; br = br + 1) begin
+              bank_gnt[bj] = bank_gnt[bj] | (row_gnt[br] && rank_c_reg[bj*CENTERS+br]);
             end
           end
-          assign link_gnt[lv*CELLS+a*CENTERS+j] = bit_value;
         end
+        assign link_gnt[lv*CELLS+a*CENTERS+:CENTERS] = bank_gnt;
       end
     end
   endgenerate
@@ -444,74 +462,101 @@ module flo_im_match #(
       reg [CLASSES-1:0] fwait;
       reg found;
       reg urgent_pass;
+      reg [CLASS_W-1:0] cand_cls;
+      reg cand_free;
+      reg [LEVELS*CENTERS-1:0] sel;
+      reg [LEVELS*CENTERS*CLASS_W-1:0] sel_cls;
+      reg [LEVELS*CENTERS-1:0] sel_free;
+      reg [LEVELS*CENTERS*SLICE_W-1:0] sel_idx;
+      reg [LEVELS*CENTERS*MODULES-1:0] sel_oms;
+      reg [LEVELS*CENTERS-1:0] gather;
       integer cls_i;
-      integer link_i;
+      integer cand_i;
       integer lv2;
       integer c;
       integer k;
+      integer t;
+      integer w;
+
+      // The queue of every level and link comes from registers, beside the
+      // pass, and the grant only selects it. A bank has at most one grant.
       always @* begin
-        vld = 1'b0;
-        link = {CM_W{1'b0}};
-        cls = {CLASS_W{1'b0}};
-        idx = {SLICE_W{1'b0}};
-        oms = {MODULES{1'b0}};
-        is_free = 1'b0;
-        found = 1'b0;
-        urgent_pass = 1'b0;
         for (lv2 = 0; lv2 < LEVELS; lv2 = lv2 + 1) begin
+          urgent_pass = 1'b0;
+          for (c = 0; c < CLASSES; c = c + 1) begin
+            if ((lv2 < LEVEL_PIN1) == (c == 0)) urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
+          end
           for (k = 0; k < CENTERS; k = k + 1) begin
-            if (link_gnt[lv2*CELLS+a*CENTERS+k]) begin
-              vld  = 1'b1;
-              link = k[CM_W-1:0];
-              for (c = 0; c < CLASSES; c = c + 1) begin
-                if ((lv2 < LEVEL_PIN1) == (c == 0))
-                  urgent_pass = urgent_pass | urgent_reg[a*CLASSES+c];
-              end
+            found = 1'b0;
+            cand_cls = {CLASS_W{1'b0}};
+            cand_free = 1'b0;
 
-              // kept class 0 first in the pinned level of the second pass
-              if (lv2 == LEVEL_PIN1) begin
-                if (pin_ok_reg[(a*CLASSES)*CENTERS+k]) begin
-                  found = 1'b1;
-                  is_free = 1'b0;
-                end else if (free_take_reg[(a*CLASSES)*CENTERS+k]) begin
-                  found = 1'b1;
-                  is_free = 1'b1;
-                end
+            // kept class 0 first in the pinned level of the second pass
+            if (lv2 == LEVEL_PIN1) begin
+              if (pin_ok_reg[(a*CLASSES)*CENTERS+k]) begin
+                found = 1'b1;
+              end else if (free_take_reg[(a*CLASSES)*CENTERS+k]) begin
+                found = 1'b1;
+                cand_free = 1'b1;
               end
+            end
 
-              for (c = 0; c < CLASSES; c = c + 1) begin
-                if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
-                  if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
-                    if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
-                      found = 1'b1;
-                      cls = c[CLASS_W-1:0];
-                      is_free = 1'b1;
-                    end
-                  end else if (urgent_pass) begin
-                    if (urgent_link_reg[(a*CLASSES+c)*CENTERS+k]) begin
-                      found = 1'b1;
-                      cls = c[CLASS_W-1:0];
-                      is_free = 1'b1;
-                    end
-                  end else if (pin_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+            for (c = 0; c < CLASSES; c = c + 1) begin
+              if (!found && ((lv2 < LEVEL_PIN1) == (c == 0))) begin
+                if (lv2 == LEVEL_FREE0 || lv2 == LEVEL_FREE1) begin
+                  if (free_take_reg[(a*CLASSES+c)*CENTERS+k]) begin
                     found = 1'b1;
-                    cls = c[CLASS_W-1:0];
-                    is_free = 1'b0;
+                    cand_cls = c[CLASS_W-1:0];
+                    cand_free = 1'b1;
                   end
+                end else if (urgent_pass) begin
+                  if (urgent_link_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                    found = 1'b1;
+                    cand_cls = c[CLASS_W-1:0];
+                    cand_free = 1'b1;
+                  end
+                end else if (pin_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
+                  found = 1'b1;
+                  cand_cls = c[CLASS_W-1:0];
                 end
               end
             end
+
+            cand_i = {{(32 - CLASS_W) {1'b0}}, cand_cls};
+            t = lv2 * CENTERS + k;
+            sel[t] = link_gnt[lv2*CELLS+a*CENTERS+k];
+            sel_cls[t*CLASS_W+:CLASS_W] = cand_cls;
+            sel_free[t] = cand_free;
+            if (cand_free) begin
+              sel_idx[t*SLICE_W+:SLICE_W] = free_idx[(a*CLASSES+cand_i)*SLICE_W+:SLICE_W];
+              sel_oms[t*MODULES+:MODULES] = free_cell_oms[(a*CLASSES+cand_i)*MODULES+:MODULES];
+            end else begin
+              sel_idx[t*SLICE_W+:SLICE_W] = pin_idx[((a*CLASSES+cand_i)*CENTERS+k)*SLICE_W+:SLICE_W];
+              sel_oms[t*MODULES+:MODULES] = pin_cell_oms[((a*CLASSES+cand_i)*CENTERS+k)*MODULES+:MODULES];
+            end
           end
         end
-        cls_i  = {{(32 - CLASS_W) {1'b0}}, cls};
-        link_i = {{(32 - CM_W) {1'b0}}, link};
-        if (is_free) begin
-          idx = free_idx[(a*CLASSES+cls_i)*SLICE_W+:SLICE_W];
-          oms = free_cell_oms[(a*CLASSES+cls_i)*MODULES+:MODULES];
-        end else begin
-          idx = pin_idx[((a*CLASSES+cls_i)*CENTERS+link_i)*SLICE_W+:SLICE_W];
-          oms = pin_cell_oms[((a*CLASSES+cls_i)*CENTERS+link_i)*MODULES+:MODULES];
+
+        // one-hot select, an or of every level and link for each bit
+        vld = |sel;
+        is_free = |(sel & sel_free);
+        for (w = 0; w < CM_W; w = w + 1) begin
+          for (t = 0; t < LEVELS * CENTERS; t = t + 1) gather[t] = sel[t] && ((t % CENTERS) >> w) % 2 == 1;
+          link[w] = |gather;
         end
+        for (w = 0; w < CLASS_W; w = w + 1) begin
+          for (t = 0; t < LEVELS * CENTERS; t = t + 1) gather[t] = sel[t] && sel_cls[t*CLASS_W+w];
+          cls[w] = |gather;
+        end
+        for (w = 0; w < SLICE_W; w = w + 1) begin
+          for (t = 0; t < LEVELS * CENTERS; t = t + 1) gather[t] = sel[t] && sel_idx[t*SLICE_W+w];
+          idx[w] = |gather;
+        end
+        for (w = 0; w < MODULES; w = w + 1) begin
+          for (t = 0; t < LEVELS * CENTERS; t = t + 1) gather[t] = sel[t] && sel_oms[t*MODULES+w];
+          oms[w] = |gather;
+        end
+        cls_i = {{(32 - CLASS_W) {1'b0}}, cls};
 
         // stalled queue, highest class first
         stall = 1'b0;
@@ -561,34 +606,45 @@ module flo_im_match #(
   generate
     for (j = 0; j < CENTERS; j = j + 1) begin : g_share
       reg [MOD_PORTS-1:0] asking;
+      reg [MOD_PORTS-1:0] lost;
+      reg [MOD_PORTS-1:0] lost_before;
+      reg [MOD_PORTS*CLASS_W-1:0] ask_class;
+      reg [MOD_PORTS*SLICE_W-1:0] ask_idx;
       reg loser_found;
       reg [IN_W-1:0] loser;
       reg [CLASS_W-1:0] loser_class;
       reg [SLICE_W-1:0] loser_idx;
-      reg class_found;
       integer sa;
       integer sc;
+
+      // the asking queue of each bank comes from registers, the grants only
+      // pick the first bank that lost
       always @* begin
-        loser_found = 1'b0;
+        for (sa = 0; sa < MOD_PORTS; sa = sa + 1) begin
+          asking[sa] = 1'b0;
+          ask_class[sa*CLASS_W+:CLASS_W] = {CLASS_W{1'b0}};
+          ask_idx[sa*SLICE_W+:SLICE_W] = {SLICE_W{1'b0}};
+          for (sc = CLASSES - 1; sc >= 0; sc = sc - 1) begin
+            if (pin_ok_reg[(sa*CLASSES+sc)*CENTERS+j] && !urgent_reg[sa*CLASSES+sc]) begin
+              asking[sa] = 1'b1;
+              ask_class[sa*CLASS_W+:CLASS_W] = sc[CLASS_W-1:0];
+              ask_idx[sa*SLICE_W+:SLICE_W] = pin_idx[((sa*CLASSES+sc)*CENTERS+j)*SLICE_W+:SLICE_W];
+            end
+          end
+          lost[sa] = asking[sa] && !link_gnt_any(link_gnt, sa, j);
+        end
+
+        lost_before = {MOD_PORTS{1'b0}};
+        for (sa = 1; sa < MOD_PORTS; sa = sa + 1) lost_before[sa] = lost_before[sa-1] | lost[sa-1];
+        loser_found = |lost;
         loser = {IN_W{1'b0}};
         loser_class = {CLASS_W{1'b0}};
         loser_idx = {SLICE_W{1'b0}};
         for (sa = 0; sa < MOD_PORTS; sa = sa + 1) begin
-          asking[sa]  = 1'b0;
-          class_found = 1'b0;
-          for (sc = 0; sc < CLASSES; sc = sc + 1) begin
-            if (pin_ok_reg[(sa*CLASSES+sc)*CENTERS+j] && !urgent_reg[sa*CLASSES+sc]) begin
-              asking[sa] = 1'b1;
-              if (!loser_found && !class_found && !link_gnt_any(link_gnt, sa, j)) begin
-                class_found = 1'b1;
-                loser_class = sc[CLASS_W-1:0];
-                loser_idx   = pin_idx[((sa*CLASSES+sc)*CENTERS+j)*SLICE_W+:SLICE_W];
-              end
-            end
-          end
-          if (class_found && !loser_found) begin
-            loser_found = 1'b1;
-            loser = sa[IN_W-1:0];
+          if (lost[sa] && !lost_before[sa]) begin
+            loser = loser | sa[IN_W-1:0];
+            loser_class = loser_class | ask_class[sa*CLASS_W+:CLASS_W];
+            loser_idx = loser_idx | ask_idx[sa*SLICE_W+:SLICE_W];
           end
         end
       end
