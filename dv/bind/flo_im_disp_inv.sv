@@ -103,8 +103,8 @@ module flo_im_disp_inv #(
         end
       end
 
-      // a resynchronization clears every count toward its module, in the
-      // credit block a cycle after the request
+      // a resynchronization clears every count toward its module, the queue
+      // counts on the request and the credit block's a cycle after it
       for (int j = 0; j < CENTERS; j++) begin
         if (flo_im_disp.u_credit.resync_reg[j]) begin
           for (int o = 0; o < MODULES; o++) begin
@@ -115,10 +115,12 @@ module flo_im_disp_inv #(
             pool[j][o] = 0;
             for (int p = 0; p < CLASSES; p++) class_pool[j][o][p] = 0;
           end
+          cm_cells[j] = 0;
+        end
+        if (flo_im_disp.resync[j]) begin
           foreach (queue_cells[a, q]) begin
             if (queue_cm[a][q] == j) queue_cells[a][q] = 0;
           end
-          cm_cells[j] = 0;
         end
       end
 
