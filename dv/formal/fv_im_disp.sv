@@ -276,6 +276,10 @@ module fv_im_disp #(
 
   assign fatal_ok = !fatal && !u_disp.queue_fatal && !u_disp.credit_fatal;
 
+  // the harness never resynchronizes, so the credit block's copy stays clear
+  logic resync_ok;
+  assign resync_ok = u_disp.u_credit.resync_reg == '0;
+
   // The load of a module is stated through the hint count of each of its
   // crosspoint banks, so that each induction step adds few terms.
   for (genvar j = 0; j < CENTERS; j++) begin : g_load
@@ -525,7 +529,7 @@ module fv_im_disp #(
     &queue_ok && &member_ok && setup_ok,
     &load_ok,
     &pool_ok,
-    &count_ok && fatal_ok
+    &count_ok && fatal_ok && resync_ok
   };
 
   always_ff @(posedge clk) begin
