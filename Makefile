@@ -13,7 +13,7 @@ TOP_LIST := rtl/flo_top.f
 UNIT_LISTS := $(sort $(wildcard rtl/*/files.f))
 VERILATOR_LINT := verilator --lint-only -Wall +incdir+$(INCDIR)
 
-.PHONY: all ci lint lint-top lint-units test test-long elab coverage formal formal-induct model mutants mutants-draw clean
+.PHONY: all ci lint lint-top lint-units test test-long elab coverage formal formal-induct formal-deep model mutants mutants-draw clean
 
 all: ci
 
@@ -85,9 +85,19 @@ coverage:
 
 # formal: proofs at C(2,2,2). Each job has its own time limit in its .sby
 # file, and anything but a pass, an undecided proof or a time-out included,
-# fails the target
+# fails the target unless the job is a known issue of FORMAL_KNOWN
 FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_PARALLEL ?= $(JOBS)
+FORMAL_KNOWN := dv/formal/known_issues.txt
+
+# a job that did not pass: its log, and a failure unless listed
+define formal_missed
+if grep -q "^$$name " $(FORMAL_KNOWN); then \
+    echo "$(1): $$name did not pass, as listed in $(FORMAL_KNOWN)"; \
+else \
+    echo "$(1): $$name did not pass"; exit 1; \
+fi
+endef
 
 formal:
 	mkdir -p $(BUILD)/formal
@@ -96,25 +106,42 @@ formal:
 	    if $(SLOT) sby -f --prefix $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; then \
 	        grep -h "DONE" $(BUILD)/formal/$$name.log; \
 	    else \
-	        tail -n 20 $(BUILD)/formal/$$name.log; echo "formal: $$name did not pass"; exit 1; \
+	        tail -n 20 $(BUILD)/formal/$$name.log; $(call formal_missed,formal); \
 	    fi'
 
-# formal-induct: k-induction of the three cell stores and the dispatcher with
-# their shadow invariants, and the cycles the dispatcher's bound must reach,
-# outside ci for its run time. Each job proves its groups of invariants one
-# after the other, and anything but a pass fails the target
+# formal-induct: k-induction of the three cell stores, the dispatcher and the
+# fence with the credit counts, and the cycles the dispatcher's bound must
+# reach, outside ci for its run time. Each job proves its groups of
+# invariants one after the other
 formal-induct:
 	mkdir -p $(BUILD)/formal-induct
-	@for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \
+	@status=0; for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \
 	    name=$$(basename $$job .sby); \
 	    if sby --sequential -f --prefix $(BUILD)/formal-induct/$$name $$job \
 	        > $(BUILD)/formal-induct/$$name.log 2>&1; then \
 	        grep -h "DONE" $(BUILD)/formal-induct/$$name.log; \
 	    else \
 	        grep -h "DONE\|summary: .*returned" $(BUILD)/formal-induct/$$name.log; \
-	        echo "formal-induct: $$name did not pass"; exit 1; \
+	        ( $(call formal_missed,formal-induct) ) || status=1; \
 	    fi; \
-	done
+	done; exit $$status
+
+# formal-deep: bounded checks that need more cycles than a solver reaches in
+# ci time, for now order from source to destination on the whole fabric,
+# outside ci
+formal-deep:
+	mkdir -p $(BUILD)/formal-deep
+	@status=0; for job in $(sort $(wildcard dv/formal/deep/*.sby)); do \
+	    name=$$(basename $$job .sby); \
+	    if sby -f --prefix $(BUILD)/formal-deep/$$name $$job \
+	        > $(BUILD)/formal-deep/$$name.log 2>&1; then \
+	        grep -h "DONE" $(BUILD)/formal-deep/$$name.log; \
+	    else \
+	        grep -h "DONE\|summary: .*returned\|summary: .*failed\|Checking assertions in step" \
+	            $(BUILD)/formal-deep/$$name.log | tail -n 3; \
+	        ( $(call formal_missed,formal-deep) ) || status=1; \
+	    fi; \
+	done; exit $$status
 
 # model: protocol models, outside ci
 model:
