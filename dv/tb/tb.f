@@ -8,6 +8,7 @@ dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
 dv/bind/flo_fence_chk.sv
+dv/bind/flo_fence_inv.sv
 dv/bind/flo_cm_sched_inv.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_im_disp_inv.sv
