@@ -9,6 +9,7 @@ dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
 dv/bind/flo_fence_chk.sv
 dv/bind/flo_fence_inv.sv
+dv/bind/flo_order_inv.sv
 dv/bind/flo_cm_sched_inv.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_im_disp_inv.sv
