@@ -3,7 +3,10 @@ module fv_im_disp #(
     parameter int CENTERS = 2,
     parameter int MODULES = 2,
     parameter int CLASSES = 2,
-    parameter int INV_GROUP = -1
+    parameter int INV_GROUP = -1,
+    parameter int URGENT = 64,
+    parameter bit PINNED_ONLY = 0,
+    parameter int SLACK = 0
 ) (
     input logic clk,
     input logic [MOD_PORTS-1:0] enq_vld,
@@ -16,7 +19,9 @@ module fv_im_disp #(
     input logic [CENTERS*MODULES-1:0] ret_class,
     input logic [CENTERS-1:0] cm_enable,
     input logic [8:0] loc_cap_choice,
-    input logic [CLASSES*9-1:0] class_cap_choice
+    input logic [CLASSES*9-1:0] class_cap_choice,
+    input logic [$clog2(MOD_PORTS)-1:0] bank_choice,
+    input logic [$clog2(MOD_PORTS*MODULES)-1:0] port_choice
 );
 
   `include "flo_defs.vh"
@@ -51,10 +56,11 @@ module fv_im_disp #(
   logic fatal;
 
   flo_im_disp #(
-      .MOD_PORTS(MOD_PORTS),
-      .CENTERS  (CENTERS),
-      .MODULES  (MODULES),
-      .CLASSES  (CLASSES)
+      .MOD_PORTS   (MOD_PORTS),
+      .CENTERS     (CENTERS),
+      .MODULES     (MODULES),
+      .CLASSES     (CLASSES),
+      .URGENT_SLOTS(URGENT)
   ) u_disp (
       .clk         (clk),
       .rst         (rst),
@@ -542,6 +548,66 @@ module fv_im_disp #(
       if (INV_GROUP < 0 || INV_GROUP == 3) h_queues : assert (group_ok[3]);
       if (INV_GROUP < 0 || INV_GROUP == 4) h_candidates : assert (group_ok[4]);
       if (INV_GROUP < 0 || INV_GROUP == 5) h_grants : assert (group_ok[5]);
+    end
+  end
+`elsif PROGRESS
+  // A class-0 unicast queue of the watched bank, chosen in reset, is
+  // eligible in a slot when stage a finds it with a cell and credit for one
+  // cell at a module in service, its pinned module if it has copies in
+  // flight. The bound is URGENT_SLOTS + 3 eligible slots in a row to the
+  // matching that grants it, and one more stage-a slot before the take.
+  logic [$clog2(MOD_PORTS)-1:0] bank;
+  logic [$clog2(MOD_PORTS*MODULES)-1:0] port;
+  always_ff @(posedge clk) begin
+    if (reset_cycles == 2'd0) begin
+      bank <= bank_choice;
+      port <= port_choice;
+    end
+  end
+
+  localparam int BOUND = URGENT + 3 + 1 + SLACK;
+  logic [QUEUE_W-1:0] queue;
+  logic inflight;
+  logic credit;
+  logic eligible;
+  logic taken;
+  logic [4:0] waited;
+
+  assign queue = QUEUE_W'(port * CLASSES);
+  always_comb begin
+    inflight = 1'b0;
+    credit = 1'b0;
+    for (int j = 0; j < CENTERS; j++) begin
+      for (int o = 0; o < MODULES; o++) if (copies[bank][queue][j][o] != 0) inflight = 1'b1;
+    end
+    for (int j = 0; j < CENTERS; j++) begin
+      if (u_disp.cred1_uc[j*CLASSES*PORTS+port]
+          && (!inflight || queue_pin[bank][queue] == j))
+        credit = 1'b1;
+    end
+  end
+  assign eligible = stored[bank][queue] != 0 && credit;
+  assign taken = u_disp.take_vld[bank] && u_disp.take_queue[bank*QUEUE_W+:QUEUE_W] == queue;
+
+  // the same count for a pinned queue alone
+  logic [4:0] waited_pinned;
+
+  always_ff @(posedge clk) begin
+    if (rst || taken) begin
+      waited <= '0;
+      waited_pinned <= '0;
+    end else if (u_disp.load_a) begin
+      waited <= eligible ? waited + 5'd1 : '0;
+      waited_pinned <= eligible && inflight ? waited_pinned + 5'd1 : '0;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (cm_enable == '1);
+      if (PINNED_ONLY) a_class0_pinned : assert (waited_pinned <= BOUND);
+      else a_class0_bound : assert (waited <= BOUND);
+      c_waiting : cover (waited == BOUND);
     end
   end
 `else

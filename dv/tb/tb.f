@@ -14,6 +14,7 @@ dv/bind/flo_cm_sched_inv.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_im_disp_inv.sv
 dv/bind/flo_im_disp_room.sv
+dv/bind/flo_im_disp_wait.sv
 dv/bind/flo_cm_bank_inv.sv
 dv/bind/flo_im_store_inv.sv
 dv/bind/flo_om_bank_inv.sv
