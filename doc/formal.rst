@@ -5,18 +5,24 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the fourteen properties below, ``make formal`` proves five only to a bound,
+the seventeen properties that ``make formal`` checks, the dispatcher's two
+class-0 bounds fail as listed known issues, five are proved only to a bound,
 and ``make formal-induct`` proves three of those five without a bound: the
-OM bank's and the dispatcher's two. Each unit has a harness in ``dv/formal``
-that instantiates the unit, drives its inputs freely within the rules of its
-interface, keeps a shadow
-count of what has been sent and not yet returned, and checks the invariants
-as immediate assertions.
+OM bank's and the dispatcher's two. Each unit has a harness in
+``dv/formal`` that instantiates the unit, drives its inputs freely within the
+rules of its interface, keeps a shadow count of what has been sent and not
+yet returned, and checks the invariants as immediate assertions.
+
 ``make formal`` runs every job and fails on any result other than a pass, an
 undecided proof or a time-out included. ``make formal-induct`` runs the
-k-induction of the three cell stores and of the dispatcher, which takes too
-long for CI, and the cover job that measures how many cycles the dispatcher's
-bound must reach. It fails in the same way.
+k-induction of the three cell stores, of the dispatcher and of the fence with
+the credit counts, which take too long for CI, and the cover jobs that
+measure how many cycles the dispatcher's bound must reach and show that the
+fence's resynchronization is reached. ``make formal-deep`` runs the bounded
+check of order from source to destination on the whole fabric, whose bound
+no solver reaches in CI time. Both targets are outside CI. Every target
+fails in the same way, except for a job named in
+``dv/formal/known_issues.txt``, whose failure is reported as listed.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -26,7 +32,8 @@ in every top-level test at every size tested.
 Harness             Unit                        Twin in the top-level tests
 ==================  ==========================  ==============================
 ``fv_im_disp``      ``flo_im_disp``             ``flo_im_disp_inv``,
-                                                ``flo_im_disp_room``
+                                                ``flo_im_disp_room``,
+                                                ``flo_im_disp_wait``
 ``fv_cm_sched``     ``flo_cm_sched``            ``flo_cm_sched_inv``
 ``fv_credit``       ``flo_credit``, both        ``flo_credit_chk``
 ``fv_om_tag``       ``flo_om_tag``              ``flo_om_tag_inv``
@@ -36,7 +43,16 @@ Harness             Unit                        Twin in the top-level tests
 ``fv_egress``       ``flo_egress``              ``flo_egress_inv``
 ``fv_im_credit``    ``flo_im_credit``           ``flo_im_disp_inv``
 ``fv_im_queue``     ``flo_im_queue``            ``flo_im_disp_inv``
+``fv_fence``        ``flo_fence``,              ``flo_fence_inv``
+                    ``flo_im_credit``
+``fv_top_order``    ``flo_top``                 ``flo_order_inv``
 ==================  ==========================  ==============================
+
+The dispatcher's class-0 bound fails on the shipped RTL, so its twin
+``flo_im_disp_wait`` is checked only in test lines with ``+disp_bound``
+(``class0_latency.short``, ``class0_free_queue`` and ``hot_spot`` at
+C(4,4,4), which pass with it). ``flo_fence_inv`` also checks the two
+latencies that the fence proof assumes (abstraction 14).
 
 Properties
 ----------
@@ -87,6 +103,20 @@ limit twice. Its exactness is proved in the dispatcher's induction, through
 the cell count of each crosspoint bank but without resynchronization, and
 across resynchronizations it rests on ``a_load`` of the twin.
 
+The fence asserts the resynchronization of j only when j is drained. In that
+cycle no copy of the input module is on a link toward j, in j or on the
+return network, and j gets no charge and sends no return. The fence waits
+``GUARD`` (17) cycles with j disabled, which covers the charges and link
+cells still in flight, and then ``SETTLE`` (12) cycles of j reported empty,
+which cover the returns. This is the condition that the two count proofs
+above assume (abstraction 12), so with them it gives the result for the
+dispatcher. The fence job of ``make formal`` proves the condition alone.
+The job ``fence_counts`` of ``make formal-induct`` proves it in one slice
+with ``flo_im_credit``, whose location, pool, class-pool and load counts
+toward j are then zero in the next cycle and exact again until the next
+loss. The in-flight counts of ``flo_im_queue`` are not in that slice, and
+for them the result follows from the condition and ``fv_im_queue``.
+
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
 ``MODULES * (MOD_PORTS + 1)`` read cycles, which is six slots at C(2,2,2). The
@@ -121,6 +151,38 @@ part in one round, so at most ``2 * Q(d)`` cells of each other bulk class
 precede it. A quantum of zero never raises the deficit, and its class is
 never served, so the quantum register of a class in use must not be zero.
 
+In the dispatcher, a class-0 unicast queue is eligible in a slot when stage a
+finds it with a cell and credit for one cell (``cred1``) at a center module
+in service, its pinned module if it has copies in flight. The architecture
+bounds its wait at ``URGENT_SLOTS`` + 3 eligible slots in a row up to the
+matching that grants it, and the take follows one stage-a slot later. The
+jobs ``im_disp_free`` and ``im_disp_pinned`` check this bound with
+``URGENT_SLOTS`` at 1 (abstraction 16), for every eligible queue and for a
+pinned one alone, with returns free and every module in service. No further
+fairness assumption is needed to state it, because the queue keeps its cell
+and its credit in every counted slot. Both fail on the shipped RTL, as the
+pipeline model does (design review F7):
+
+* In 18 cycles (steps 0 to 17), free class-0 queue 2 of bank 0, eligible
+  from cycle 6, is taken in cycle 17 from the matching of its fifth eligible
+  slot. Of the four slots before, bank 0 takes nothing in two and its
+  class-0 queues 4 and 6 in the others. The caps are ``CM_LOC_CAP`` 9 and a
+  class-0 cap of 1.
+* In 20 cycles, class-0 queue 2 of bank 1, pinned to center module 1 with one
+  copy in flight and credit there, is taken in cycle 19 from the matching of
+  its fifth eligible slot. Of the four slots before, bank 1 takes nothing in
+  one and its class-0 queues 0, 6 and 4 in the others.
+
+With four more slots allowed (``SLACK``), one for each other class-0 unicast
+queue of the bank, the check still fails, in 26 cycles for a free queue
+(nine eligible slots, in which its bank also took two class-1 cells and left
+two slots idle) and in 28 cycles for a pinned one (nine eligible slots, four
+of them with its bank idle). These runs to 60 cycles were made once and are
+not in a target. The idle slots fit the drop by the room correction that F7
+describes, but the traces were not followed inside the matching. The bound
+is not met by the shipped dispatcher in any form tried here, and a fix of F7
+can be checked with these two jobs.
+
 Results
 -------
 
@@ -139,6 +201,12 @@ it holds one of the job slots that the targets share, so its wall time is
 close to its CPU time. A bounded proof covers the given number of cycles from
 reset.
 
+The last three rows were timed alone, one job at a time, on the same machine
+under a similar load (5, 31 and 49 s, or 5, 28 and 46 s of CPU), so they
+add about 80 s of CPU time to the target. The two class-0 jobs fail on the
+shipped RTL with the traces described under Progress. They are listed in ``dv/formal/known_issues.txt``, so ``make
+formal`` reports them as listed rather than failing.
+
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
 ========================  =============  ============  ===============  =================  ======  ======  =====
@@ -156,6 +224,9 @@ in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induct
 CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    68 s    900 s
 IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    900 s
 OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   900 s
+drained at resync         flo_fence      1, 14         smtbmc bitwuzla  k-induction, 1     pass    5 s     120 s
+class-0 grant, any        flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 18        fail    31 s    300 s
+class-0 grant, pinned     flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 20        fail    49 s    300 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
 
 The cell-store jobs of ``make formal`` are bounded. Their k-induction runs in
@@ -187,8 +258,20 @@ OM bank order and reuse    flo_om        smtbmc bitwuzla  k-induction, 1  pass  
 IM to CM credits           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
-IM queue order and reuse   flo_im_store  smtbmc bitwuzla  k-induction, 1  not run, bounded 15     
+CM bank groups 0, 1, 3    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
+IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  out of memory, bounded  over 2.5 GB
+fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    312 s
+fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     130 s
 =========================  ============  ===============  ==============  ======================  ===========
+
+``fence_counts`` proves the fence and the credit counts in one slice
+(abstraction 14). It needs helper invariants that tie the fence's guard and
+settle counters to the cycles since the module was last enabled, and the
+copies of the model to the shadow of ``fv_im_credit``. At depth 4 with
+fewer of these invariants it passed in 351 s. ``fence_reach`` shows that
+a resynchronization after a lost return is reached, in cycle 33, so the
+drained condition is not met vacuously. Both ran alone, and each has a limit
+of five times its time or more.
 
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
@@ -201,13 +284,23 @@ Split in two halves (``INV_GROUP`` 4 and 5), the predecessor half alone was
 stopped undecided at a 15-minute limit with bitwuzla, and again at a 10-minute
 limit with yices and the memories mapped to flip-flops. Property-directed
 reachability (abc pdr) on the bounded harness, which needs no written
-invariants, was stopped after 10 minutes without an answer. An earlier list
-group had run 9 minutes without an answer, and the free-list group has never
-run, so the CM bank stays bounded at 12 cycles. The IM store holds 138 addresses against the CM bank's 24, and its
-four-group job was not run. Before the population count was removed, a
-single job with every invariant and the predecessor form ran 13 minutes in
-its induction step without an answer and was stopped, so the IM store stays
-bounded at 15 cycles.
+invariants, was stopped after 10 minutes without an answer. With bitwuzla
+alone and the current harness, the counts group then passed in 147 s, the
+list group in 400 s and the free-list group, which had never run, in 373 s,
+each under 0.25 GB. The address group was stopped undecided again, at a
+25-minute limit, so the CM bank stays bounded at 12 cycles. The IM store holds 138
+addresses against the CM bank's 24, and its model for SMT is 79 MB. Before
+the population count was removed, a single job with every invariant and the
+predecessor form ran 13 minutes in its induction step without an answer and
+was stopped. Its four-group job does not fit in 2.5 GB, the share of memory
+that one proof may take on the development machine. With both engines side
+by side, as in its ``.sby`` file, the job was stopped at 2.56 GB 57 s after
+its solvers started. With bitwuzla alone the base case passed in groups 0
+and 1 (57 and 60 s), and the induction step was stopped at 2.88 and 3.0 GB
+after about two minutes. The induction step of group 0 alone with yices,
+without unrolling the memories, was stopped at 2.55 GB after 42 s. The IM
+store therefore stays bounded at 15 cycles, and its induction needs a
+machine with more memory free.
 
 The IM store bound of 15 cycles covers up to seven enqueues and the dequeues
 between them, far from the 138 writes that address reuse needs. The OM bound
@@ -306,6 +399,30 @@ Abstractions
 13. For the DWRR rounds and shares the watched bulk class is chosen as in 11,
     and class-0 cells are free. The quanta are free and held after reset,
     zero included.
+14. The fence harness drives ``flo_fence`` for both center modules and the
+    ``flo_im_credit`` of one input module. Its charges follow 12, and a
+    charge toward j comes at most ``CHARGE_LAG`` (8) cycles after the last
+    cycle in which the fence enabled j. Each copy is on the input link of j
+    at most ``ENTER_LAG`` (15) cycles after that cycle, each output link of j
+    takes one copy a cycle, and the return of a copy reaches the input module
+    exactly ``RET_LAT`` (2) cycles after the copy left j, or is lost. A lost
+    return raises ``cm_lost`` of j in that cycle. The module reports itself
+    empty (``cm_empty``) only in the cycle after one in which nothing of the
+    input module was stored in it, arriving or leaving. Fence requests,
+    ``AUTO_FENCE``, the fatal and idle flags, ``om_empty`` and losses
+    elsewhere are free. Drop notices are not modelled. The two latencies
+    are checked at every charge and link cell by ``a_charge_lag`` and
+    ``a_enter_lag`` of ``flo_fence_inv``.
+15. The order harness drives ``flo_top`` with free input beats, free
+    ``tready`` and no pause. The APB port is idle, so every register keeps
+    its reset value, and ``GROUPS`` is 2. Two cells of one (source,
+    destination, class) flow, chosen freely, carry a tag (bit 64 of the
+    first beat) and a sequence bit (bit 65), clear in the first and set in
+    the second. Every other cell has the tag clear. The cell memories are
+    kept, because the tag travels in the cell data.
+16. For the dispatcher's class-0 bound, ``URGENT_SLOTS`` is 1, every center
+    module is in service after reset, and the watched bank and class-0
+    unicast queue are chosen in reset and held. The rules of 2 and 3 apply.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -466,20 +583,39 @@ pin changes only while nothing of the queue is in any CM, which is case 2.
 For multicast, the argument holds per member OM, and the OM writes a copy to
 every member port's bank with one tag per (port, class) in the same cycle.
 
-A proof of order on a slice (IM, CM, OM and egress) or on ``flo_top`` with a
-watched pair of cells has not been attempted. At C(2,2,2) a bound of a
-cell's transit plus two IM to CM credit loops is about 27 + 2 * 18, or 63
-cycles. Every stage's cell memory would
-have to be removed as in abstraction 7 and the cell reduced to a tag, and a
-bound would have to cover a cell's transit at zero load (27 cycles on average
-for class 0 at C(2,2,2) in the top-level tests) plus two credit loops. The
-dispatcher alone stops at 12 cycles, and the cell stores at 12 to 16.
+The order is also checked as one property on ``flo_top`` at C(2,2,2) with
+two classes, by ``top_order`` of ``make formal-deep`` (``fv_top_order``,
+abstraction 15). Two cells of one flow carry a tag and a sequence bit, and
+the assertions require that a tagged cell leaves only at the flow's
+destination, that each leaves once, and that the first never leaves after
+the second. A bound that covers a cell's transit at zero load (27 cycles on
+average for class 0 at C(2,2,2) in the top-level tests) and two IM to CM
+credit loops is about 27 + 2 * 18, or 63 cycles. It is out of reach. The
+flattened model holds 43,075 cells, 1,529 of them registers and 210
+memories, because the tag travels in the cell data and every cell memory
+is kept. With yices the assertions held through step 12 (13 cycles, the
+first in reset), each step from the tenth on took over a minute, and step 13
+was still undecided when the job stopped at its 1,200 s limit (1.9 GB at
+most). No cell can cross the fabric in 13 cycles, so the bound reached checks
+nothing about order. The job therefore fails, and it is listed in
+``dv/formal/known_issues.txt``. A slice that could reach 63 cycles would have
+to replace the dispatcher, whose own bound stops at 12 to 13 cycles, by the
+rules that its proofs establish, and drop the cell memories as in
+abstraction 7 with the tag carried beside the address.
+
+The twin ``flo_order_inv`` checks the same property in every top-level test.
+It keeps the second word of the first beat of every unicast cell that
+enters, per (source, destination, class), and requires every cell that
+leaves to be one that entered after every cell of its flow that left before
+it. Cells dropped on the way are skipped, so the check needs the words of a
+flow to be distinct, which the reference model's cell identifiers are.
 
 Not proved
 ----------
 
-Order from source to destination is argued above and not proved as one
-property. The IM bank's admission (``flo_im_adm``) and checks
+Order from source to destination is argued above. As one property on
+``flo_top`` it is checked to 13 cycles only, which no cell crosses. The IM
+bank's admission (``flo_im_adm``) and checks
 (``flo_im_check``), the OM's arrival decoding and read path, and the ECC drop
 path are in no proof. End-to-end order and exactly-once delivery are checked
 in simulation against the reference model.
@@ -495,24 +631,22 @@ resynchronization, which the count units cover alone (``fv_im_credit`` and
 ``fv_im_queue``). ``make formal`` checks them to 10 cycles, which reach no
 location with a second cell and no queue that moves between center modules.
 
-No progress bound of the dispatcher is proved. For a pinned class-0 queue
-with a cell and room, the rules alone give no bound in slots. A bank takes
-one cell per slot, and the class-0 wavefront offers the bank that is first
-in the rotating row order its least loaded CM first and the other bank its
-most loaded. While another class-0 queue of the same bank, pinned to the
-other CM, keeps a cell and room, returns that order the loads against the
-rotation give that bank the other CM in every slot. This is an argument, not
-a trace that was found. The bound on a free queue rests on the urgent claim
-after ``URGENT_SLOTS``, which the room correction of stage b drops when the
-grant of the slot before took the last room of that link, and above class 0
-the class-0 pass can take every link. Neither bound was written as a property.
+No progress bound of the dispatcher holds. The class-0 bound of the
+architecture fails for free and pinned queues (see Progress), and no bound
+in slots that holds was found, since one four slots looser fails as well.
+The check is bounded, from reset, with
+``URGENT_SLOTS`` at 1, so it shows that the bound is broken but would not
+prove a repaired one beyond 18 to 60 cycles.
 
 The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
 their shadow invariants are checked by their twins in the top-level tests.
+Three of the CM bank's four induction groups pass, and the IM store's
+induction needs more memory than one proof may take here.
 
-The resynchronization proofs assume that the fenced module holds no copy of
-the input module when its counts are cleared. ``flo_fence`` provides this by
-clearing only after the module's CM banks have been empty for ``SETTLE``
-cycles in a row, which covers the returns still on the return network, but the
-fence unit itself is in no proof, and neither is the repair of the CM to OM
-counts (``resync_cm``).
+The fence is proved to resynchronize only a drained module under the
+latencies of abstraction 14, which the top-level tests check at every charge
+and link cell (``flo_fence_inv``) but no proof derives from the dispatcher
+and the IM store. Drop notices, which also return credit, are left out of
+that model. The repair of the CM to OM counts (``resync_cm``) is in no proof,
+and the in-flight counts of ``flo_im_queue`` are cleared by composition of
+two proofs rather than in one slice with the fence.

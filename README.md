@@ -74,7 +74,7 @@ targets:
 A fresh clone of commit 4aac70c ran `.ci/run` on the eight cores of the development machine alone in 24.5 minutes (1,469 s, 8,779 s of processor time, 12.5 GB at most) and passed every target: lint, elab, coverage (94.7% of lines, 94.2% of branches, 32 of 32 cover points), formal (13 jobs), mutants (36 of 36 rows) and 111 test lines, of which 103 passed and the eight listed known issues failed as listed. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
-alone), `make formal-induct` (k-induction of the cell stores and the dispatcher, `doc/formal.rst`),
+alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
 `make model` (Murphi models, needs rumur), `make synth SYN_TOP=unit`,
 `make synth-units`, `make synth` (the whole design in two levels),
 `make pnr`, `make equiv` and `make gate-test` (a top-level test on the
@@ -174,8 +174,11 @@ has each run's time and memory).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.2% of branches (716 of 760), 32 of 32 cover points, 746 s beside the other targets on six cores, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 13 jobs pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), and the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again; 337 s beside the other targets on six cores | | `make formal` (`doc/formal.rst`) |
-| unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided (its address group stopped at the 30-minute limit); IM bank not run to an answer | | `make formal-induct` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
+| dispatcher class-0 bound, URGENT_SLOTS + 3 eligible slots, C(2,2,2), URGENT_SLOTS at 1 | fails on the shipped RTL (known issues, design review F7): a free class-0 queue is granted from its fifth eligible slot in an 18-cycle trace (31 s), a pinned one in a 20-cycle trace (49 s); with four more slots allowed, 26 and 28 cycles | | `make formal` (`im_disp_free`, `im_disp_pinned`, `doc/formal.rst`) |
+| unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank does not fit in 2.5 GB (stopped at 2.55 to 3.0 GB with bitwuzla, yices or both) | | `make formal-induct` (`doc/formal.rst`) |
+| fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 312 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
+| order from source to destination on `flo_top`, C(2,2,2), two classes, a watched pair of cells | out of reach (known issue): assertions hold through step 12 of the 63 cycles a cell's transit and two credit loops need, step 13 undecided at the 1,200 s limit, so the bound checks no cell that crosses the fabric; the twin `flo_order_inv` checks order per flow in every top-level test | 63 cycles | `make formal-deep` (`top_order`) |
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
@@ -390,7 +393,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows took 1,465 s of wall time beside the other targets in the eight-core run, and about 450 s of processor time in earlier runs, so two cores should need about 72 minutes, but the run was not repeated. On eight cores the final commit passed in 24.5 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Formal jobs still bounded, and two proofs not written | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank and the dispatcher's credits and one CM per queue without a bound (the dispatcher without fence, repair and resynchronization, which its credit and queue units cover alone), and takes about 37 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction the group of address invariants was stopped undecided after 30 minutes, and the IM bank's did not get a turn, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. Order from source to destination is argued from the order of each stage, not proved as one property, and no progress property of the dispatcher is written: the dispatcher's rules give a pinned class-0 queue no bound in slots that a proof could state (`doc/formal.rst`), and the pipeline model finds the bound of a free class-0 queue broken (listed below). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
+| Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound broken | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and takes about 45 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's induction does not fit in 2.5 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound of URGENT_SLOTS + 3 eligible slots fails for free and pinned queues (`im_disp_free`, `im_disp_pinned`, known issues), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
 | One CM per location and the CM multicast pool part are not built | The shipped dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 71.5% change, against 1%). A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share are not built | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170%, but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
