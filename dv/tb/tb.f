@@ -8,10 +8,13 @@ dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
 dv/bind/flo_fence_chk.sv
+dv/bind/flo_fence_inv.sv
+dv/bind/flo_order_inv.sv
 dv/bind/flo_cm_sched_inv.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_im_disp_inv.sv
 dv/bind/flo_im_disp_room.sv
+dv/bind/flo_im_disp_wait.sv
 dv/bind/flo_cm_bank_inv.sv
 dv/bind/flo_im_store_inv.sv
 dv/bind/flo_om_bank_inv.sv
