@@ -1478,7 +1478,7 @@ void flo_model_window(int low, int high)
     flows.span = high - low;
     flows.bins = (flows.span + FLOW_SAMPLE_CYCLES - 1) / FLOW_SAMPLE_CYCLES;
     if (flows.bins <= 0 || flows.bins > FLOW_SAMPLES_MAX) flows.bins = 0;
-    if (flows.bins) flows.binned = calloc((size_t)m.ports * m.ports * m.classes * flows.bins, sizeof(int));
+    if (flows.bins) flows.binned = (int *)calloc((size_t)m.ports * m.ports * m.classes * flows.bins, sizeof(int));
 }
 
 void flo_model_clear_latency(void)
