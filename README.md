@@ -91,7 +91,7 @@ parentheses ran that line of its list.
 |---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change, random pairs | 1.470% worst flow change (seed 150), no loss or reordering; every flow over 1% has the same cells delivered plus owed at the window's end in both runs (c) | below 1% | `make test-long` (`pause_flows`), listed below |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c, d) | below 1% | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering (d) | below 1% | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
@@ -106,25 +106,31 @@ parentheses ran that line of its list.
 registered CM caps of the dispatcher, and not run again since, for lack of
 machine time. (b) Measured before the dispatcher's registered CM caps, its
 spread rule and its class-0 retry, with the window of
-the time, before the steady-state method. (c) Measured with the pause
-monitor on the shipped RTL. The five flows that changed by more than 1%
-(1.009% to 1.470%, 1,400 to 1,510 cells each) delivered with the pause as
-many cells, counting those still owed at the window's end, as without it,
-within one cell. The worst, from port 61 to port 46 in class 3, delivered
-1,449 cells against 1,428 and owed 5 against 26 at the window's end. These
-flows changed by cells in flight at the window's end, up to 21 cells where 1%
-is 14, so by the resolution rule of the interface specification a window of
-20,000 cycles cannot resolve 1% for them. The same seed gave 0.923% on the RTL
-before the class-0 retry and 1.172% before the registered caps and the spread
+the time, before the steady-state method. (c) The gate is the change of
+each flow's delivery rate, the least-squares slope of its delivered count over
+the window sampled every 250 cycles, as the interface specification states
+(Pause isolation). The change of the plain count over the window is printed
+beside it and stays a listed known issue (`pause_flows.count`, 1.470% on seed
+150). On each seed the flow whose count changed most differed by at most 11
+cells at the ends of the first three quarters of the window and by 16 to 21
+at its end, so its cells were late at the end and its rate kept: the worst,
+from port 61 to port 46 in class 3 on seed 150, differed by +1, -11, -2 and
++21 cells, and its rate by 0.128%. The same seed gave a count
+change of 0.923% on the RTL before the class-0 retry and 1.172% before the
+registered caps and the spread
 rule. (d) Measured on the RTL of commit bed3cc3, run straight in the
 simulator on two cores beside other jobs, without the pause monitor
-(`dv/tests/README.rst` gives each run's time and memory).
+(`dv/tests/README.rst` gives each run's time and memory). The two dispatcher
+changes merged after them, the registered resynchronization and the one-hot
+choice of the granted queue, gave the same result lines as before on 33 unit
+and top-level lines, and change nothing outside a resynchronization, which
+these runs do not have.
 
 A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and about
-5 GB while it runs. The `pause_flows` run above, two runs of 22,000 cycles,
-took 94 minutes beside the CI runs and 13.1 GiB at most, and the simulator
-kept one of its four threads busy nearly all the time (`dv/tests/README.rst`
-has each run's time and memory).
+5 GB while it runs. Each `pause_flows` run above, two runs of 22,000 cycles,
+took 28 to 32 minutes and 13.1 to 13.4 GiB at most on two cores beside
+other jobs. With the pause monitor bound, which sorts what each flow waited
+on, the same run took 94 minutes (`dv/tests/README.rst`).
 
 ### Reduced sizes
 
@@ -139,10 +145,10 @@ has each run's time and memory).
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
 | pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
-| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.420% worst flow change (seed 141, 5 cells more with the pause and 5 fewer owed at the window end), 0.334% with seed 142 | below 1% | `make test-long` (`pause_flows.c444`) |
-| pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.361% worst pair change, 4 cells more with the pause and 4 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
-| pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.221% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
-| pause isolation, hard placement, C(4,4,4) | 0.056% worst flow change | below 1% | `make test-long` (`pause_flows.hard.c444`) |
+| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.221%, 0.247% and 0.183% worst change of rate on seeds 141, 142 and 143 (count change 0.664%, 0.415% and 0.914%) | below 1% | `make test-long` (`pause_flows.c444`, the other seeds in scratch lines) |
+| pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.567% worst pair change on the shipped RTL, 5 cells more with the pause and 5 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
+| pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.115% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
+| pause isolation, hard placement, C(4,4,4) | 0.059% worst change of rate, 0.056% of count | below 1% | `make test-long` (`pause_flows.hard.c444`) |
 | flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once (whose summed-cap assertion fails, listed below), 39.8% with three, 74.9% with three and a multicast location | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2, in class 3 and with a multicast burst added, the bursts at the 0.5 of line rate that the flow leaves | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`) |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
@@ -412,7 +418,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 
 | Issue | Reason or figure |
 |---|---|
-| One C(8,8,8) acceptance run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 95 minutes a line, one at a time, and the simulator keeps one thread busy nearly all the time. On the shipped RTL only `pause_flows` (seed 150, 1.470%, listed above) and the CI line `zero_load_latency.c888` have run at full size. `pause_flows.hard`, the second and third seeds of `pause_flows`, the unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the class-0 bound over 100,000 cycles, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not run at C(8,8,8) on it. The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
+| Most C(8,8,8) acceptance lines have not run on the shipped RTL | A C(8,8,8) run builds in up to 16 GB and takes 20 to 35 minutes a line without the pause monitor, one at a time. On the shipped RTL `pause_flows` on three seeds, `pause_flows.hard`, `unbalanced.w100` and the CI line `zero_load_latency.c888` have run at full size. The unbalanced sweep at w = 0 to 0.75, the fence in its two-run form, the class-0 bound over 100,000 cycles, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic, registers and ECC have not. The class-0, multicast, fence and reset runs at C(8,8,8) passed before the IM park cap and were not run again. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
