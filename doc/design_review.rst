@@ -724,3 +724,37 @@ now in the design or the reason for none, and the test or run that covers it.
      - dispatcher unit line ``im_disp.model`` (``model_hits`` and
        ``model_count``), listed as a known issue, and ``make model``, which
        stops at the bound
+   * - G1
+     - The credit block clears a resynchronized CM's counts a cycle after
+       the request, which cuts the ``resync`` path at m = 16. The bound
+       checker moved every clear to that cycle, but the queue block still
+       clears its in-flight counts on the request, so in the cycle between
+       them the checker held the lost copies of a queue whose count was
+       already zero, and ``a_pin`` fired after a lost return at C(2,2,2).
+     - serious
+     - The checker clears its queue counts on the request and its credit
+       counts a cycle later, as the RTL does. A charge or return toward the
+       module cannot fall in the extra cycle, because its enable stays low
+       through the clear states of the fence and a charge needs four more
+       pipeline cycles after it is raised again.
+     - top-level tests ``lost_return*.c222`` and ``contain_*.c222``, the
+       fence proofs ``fence`` and ``fence_counts`` with the twin
+       ``flo_fence_inv``, and ``fv_im_credit``
+   * - G2
+     - The granted queue is now chosen one-hot from candidates computed
+       beside the matching, so in a slot with no grant the index, output
+       modules, link and class of stage C hold zero where the priority chain
+       left its first candidate.
+     - minor
+     - None needed. Every reader qualifies them with the grant's valid bit.
+       A miter of the old and new matching, inputs free in every cycle,
+       agreed on every output when valid to 16 cycles at C(2,2,2) and at
+       three banks, three CMs and two classes.
+     - ``uniform.c222`` on four seeds and 28 top-level and 5 unit lines,
+       each with the same result lines as before
+   * - G3
+     - The load of a resynchronized CM stays stale for one more cycle, so
+       the next slot's rank can place that CM by its old load.
+     - minor
+     - None needed. The CM is out of service until the fence ends.
+     - the fence and containment lines above, with the same result lines
