@@ -212,17 +212,21 @@ module fv_fence #(
   // module was lost since its last resynchronization
   logic [CENTERS-1:0][MODULES-1:0][BANK_LOCS-1:0][SHADOW_W-1:0] cells;
   logic [CENTERS-1:0] lost;
+  logic [CENTERS-1:0] resync_late;
   logic [CENTERS-1:0] cleared;
 
+  // the credit block clears its counts in the cycle after the request
   always_ff @(posedge clk) begin
     if (rst) begin
       cells <= '0;
       lost <= '0;
+      resync_late <= '0;
       cleared <= '0;
     end else begin
-      cleared <= resync;
+      resync_late <= resync;
+      cleared <= resync_late;
       for (int j = 0; j < CENTERS; j++) begin
-        if (resync[j]) lost[j] <= 1'b0;
+        if (resync_late[j]) lost[j] <= 1'b0;
         else if (|ret_lost[j*MODULES+:MODULES]) lost[j] <= 1'b1;
         for (int o = 0; o < MODULES; o++) begin
           for (int l = 0; l < BANK_LOCS; l++) begin
@@ -276,6 +280,8 @@ module fv_fence #(
         && ret_lost[j*MODULES+:MODULES] == '0;
     always_comb begin
       if (!rst && resync[j]) a_drained : assert (drained[j]);
+      if (!rst && resync_late[j]) a_drained_late : assert (drained[j]);
+      if (COUNTS && !rst) a_resync_late : assert (resync_late[j] == u_credit.resync_reg[j]);
       if (!rst) c_resync_lost : cover (resync[j] && lost[j]);
     end
   end
