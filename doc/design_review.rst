@@ -53,8 +53,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - Allocation pipelined, bank preference orders precomputed a stage ahead,
        so a wavefront step is a first-free-bank pick. The class-0 pass runs
        on the requests as read, and the correction only confirms its grants.
-     - synthesis of ``flo_im_disp``, which misses by 30 ps at m = 8 and has
-       not been run at m = 16 (known issue); the zero-load latency test
+     - synthesis of ``flo_im_disp``, which meets the clock at m = 8 and 12
+       and misses by 174 ps at m = 16 (known issue); the zero-load latency
+       test
    * - R5
      - A class-0 cell waits behind bulk for its IM bank, because an earlier
        allocator with no class-0 work takes a bulk queue from the same bank.
@@ -484,8 +485,10 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - Each pass stays one chain of first-free picks in one cycle, with the
        rest computed a stage ahead. With ``cm_enable`` registered at its
-       input the dispatcher met the clock at m = 8, and it misses at m = 12
-       and 16 (known issues of the README). The added slot at m = 16, with the CM
+       input the dispatcher met the clock at m = 8. With the granted queue
+       chosen one-hot beside the matching and the ``resync`` request
+       registered, it meets the clock at m = 8 and 12 and misses by 174 ps at
+       m = 16 (known issue of the README). The added slot at m = 16, with the CM
        class share and ``CM_LOC_CAP`` one cell larger, is not built.
      - ``single_flow.c484`` and ``unbalanced.w100.c484`` at m = 2n, and
        ``make synth SYN_TOP=flo_im_disp`` at m = 8, 12 and 16
@@ -669,7 +672,8 @@ now in the design or the reason for none, and the test or run that covers it.
        after the free pick in stage A.
      - minor
      - The placement was taken back. The shipped dispatcher, with the
-       retry of S7, meets 384 MHz at m = 8 with 29 ps to spare.
+       retry of S7, met 384 MHz at m = 8 with 29 ps to spare, and with the
+       one-hot grant choice with 16 ps.
      - ``make synth SYN_TOP=flo_im_disp``
    * - F7
      - The dispatcher pipeline model (``disp_pipeline.m``) finds the bound

@@ -201,9 +201,9 @@ the layout. Area includes the RAM macros.
 |---|---|---|---|---|---|---|
 | flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
 | flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
-| flo_im_disp | 29 | 1,018,109 | 81,156 | 0 | 115,956 | `make synth SYN_TOP=flo_im_disp`, with the class-0 retry of the second pass (43 ps before it) |
-| flo_im_disp at m = 12 | -252 | 1,326,897 | 91,973 | 0 | 149,161 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12`, before the spread rule |
-| flo_im_disp at m = 16 | -921 | 1,639,918 | 102,060 | 0 | 182,977 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, before the spread rule |
+| flo_im_disp | 16 | 1,015,118 | 81,260 | 0 | 115,791 | `make synth SYN_TOP=flo_im_disp` |
+| flo_im_disp at m = 12 | 9 | 1,351,281 | 93,593 | 0 | 153,303 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` |
+| flo_im_disp at m = 16 | -174 | 1,674,100 | 104,181 | 0 | 189,020 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
 | flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
 | flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
 | flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
@@ -422,7 +422,7 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
-| `flo_im_disp` misses 384 MHz at m = 12 and 16 | At m = 8 it meets the clock with 29 ps to spare on the shipped RTL (`make synth SYN_TOP=flo_im_disp`, 6 minutes and 5.4 GB), 43 ps before the class-0 retry, where it had missed by 30 ps. Its worst path now runs from the registered CM caps to a free-queue register of the candidate stage. The runs at m = 12 and 16 were made on the dispatcher before the spread rule. The register costs `fence` nothing at C(4,4,4) with the spread rule (0.997 of offered), where it had lowered it to 0.964 without the rule. At m = 12 it misses by 252 ps and at m = 16 by 921 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` and `CENTERS=16`, n = 8, r = 8, four classes). The worst path at both runs from the rotation or link-order registers through the second pass, its mapping back to banks and links and the choice of the granted queue into the grant registers of stage C. At m = 16 the `resync` input to the credit totals misses by 609 ps as well. The class-0 retry, which adds the kept class-0 requests to the pinned level of the second pass and a class-0 term to the choice of the granted queue in stage C, on the worst path above, and the offer of each unicast location to one bank, a register and a compare of the summed count read by stage A, have not been synthesized either. Each pass still chains two wavefronts of m steps in one cycle. The pipeline the architecture asks for, one chain of first-free picks per pass with a slot more at m = 16 and the CM class share and `CM_LOC_CAP` one cell larger for it, is not built. |
+| `flo_im_disp` misses 384 MHz at m = 16 | At m = 16 the dispatcher misses by 174 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), where it had missed by 921 ps. At m = 8 it meets the clock with 16 ps to spare and at m = 12 with 9 ps, where it had missed by 252 ps. The granted queue is now chosen one-hot from candidates computed beside the matching from the registers of stage b, and the `resync` request is registered before it clears the credit counts, which took the matching and the `resync` path (609 ps short at m = 16) off the worst paths. The worst path at m = 16 runs from the registered CM caps through the least loaded link of the free pick to a free-queue register of the candidate stage, as at m = 8. A matching of one chain of first-free picks per pass met the clock at m = 16 in a synthesis of `flo_im_match` alone, but delivered 0.9890 of offered on `uniform.c222` (seed 60) against 0.9930, and was not kept. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
 | Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
 | flo_stats not synthesized alone at default size on the current RTL | `make synth SYN_TOP=flo_stats` passed 2.5 GB within 100 s and was stopped. Its row is of the RTL before the ECC counting change. At C(4,4,4) it meets the clock with 63 ps to spare. `make synth` builds it inside the top level. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
