@@ -260,7 +260,7 @@ one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass  
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 CM bank groups 0, 1, 3    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
 IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  out of memory, bounded  over 2.5 GB
-fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    312 s
+fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    197 s
 fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     130 s
 =========================  ============  ===============  ==============  ======================  ===========
 
@@ -271,7 +271,12 @@ copies of the model to the shadow of ``fv_im_credit``. At depth 4 with
 fewer of these invariants it passed in 351 s. ``fence_reach`` shows that
 a resynchronization after a lost return is reached, in cycle 33, so the
 drained condition is not met vacuously. Both ran alone, and each has a limit
-of five times its time or more.
+of five times its time or more. Since the credit block registers the
+``resync`` request, the slice clears its shadow counts a cycle later as well
+and asserts that the module is still drained in that cycle. It passed so in
+197 s beside a synthesis run. The dispatcher's induction keeps the registered
+request clear as part of its count group, because its harness never
+resynchronizes.
 
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job

@@ -184,7 +184,7 @@ on, the same run took 94 minutes (`dv/tests/README.rst`).
 | formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound, URGENT_SLOTS + 3 eligible slots, C(2,2,2), URGENT_SLOTS at 1 | fails on the shipped RTL (known issues, design review F7): a free class-0 queue is granted from its fifth eligible slot in an 18-cycle trace (31 s), a pinned one in a 20-cycle trace (49 s); with four more slots allowed, 26 and 28 cycles | | `make formal` (`im_disp_free`, `im_disp_pinned`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank does not fit in 2.5 GB (stopped at 2.55 to 3.0 GB with bitwuzla, yices or both) | | `make formal-induct` (`doc/formal.rst`) |
-| fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 312 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
+| fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
 | order from source to destination on `flo_top`, C(2,2,2), two classes, a watched pair of cells | out of reach (known issue): assertions hold through step 12 of the 63 cycles a cell's transit and two credit loops need, step 13 undecided at the 1,200 s limit, so the bound checks no cell that crosses the fabric; the twin `flo_order_inv` checks order per flow in every top-level test | 63 cycles | `make formal-deep` (`top_order`) |
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
