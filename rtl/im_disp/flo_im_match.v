@@ -481,6 +481,11 @@ module flo_im_match #(
       // The queue of every level and link comes from registers, beside the
       // pass, and the grant only selects it. A bank has at most one grant.
       always @* begin
+        sel = {LEVELS * CENTERS{1'b0}};
+        sel_cls = {LEVELS * CENTERS * CLASS_W{1'b0}};
+        sel_free = {LEVELS * CENTERS{1'b0}};
+        sel_idx = {LEVELS * CENTERS * SLICE_W{1'b0}};
+        sel_oms = {LEVELS * CENTERS * MODULES{1'b0}};
         for (lv2 = 0; lv2 < LEVELS; lv2 = lv2 + 1) begin
           urgent_pass = 1'b0;
           for (c = 0; c < CLASSES; c = c + 1) begin
