@@ -51,15 +51,21 @@ module flo_fence_inv #(
     assert property (disable iff (rst) entering[j] != '0 |-> lag[j] <= ENTER_LAG)
     else $error("flo_fence_inv: cell on a link into center module %0d %0d cycles after its enable", j, lag[j]);
 
-    // a resynchronization finds the module drained and clears every count toward it
+    // a resynchronization finds the module drained, still drained in the next
+    // cycle, when the credit block clears every count toward it
     a_resync_drained :
     assert property (disable iff (rst) flo_top.resync_im[j] |->
         flo_top.cm_empty[j] && entering[j] == '0 && charge[j] == '0 && returns[j] == '0)
     else $error("flo_fence_inv: resynchronization of center module %0d before it drained", j);
 
+    a_resync_drained_late :
+    assert property (disable iff (rst) flo_top.resync_im[j] |=>
+        entering[j] == '0 && charge[j] == '0 && returns[j] == '0)
+    else $error("flo_fence_inv: charge or return toward center module %0d as its counts clear", j);
+
     for (genvar i = 0; i < MODULES; i++) begin : g_cleared
       a_resync_cleared :
-      assert property (disable iff (rst) flo_top.resync_im[j] |=>
+      assert property (disable iff (rst) flo_top.resync_im[j] |-> ##2
           flo_top.g_im[i].u_im_disp.u_credit.load_zero[j])
       else $error("flo_fence_inv: load of input module %0d toward center module %0d kept", i, j);
     end
