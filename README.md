@@ -345,7 +345,7 @@ the margin) and mended them, and the worst slew after detailed routing was
 |---|---|---|---|---|---|---|---|---|
 | flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | current | 748,567 | 452.4 / 797.0 | 27.2 / 8.5 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | current | 137,793 | 460.7 / 922.4 | 49.8 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_im_disp | current | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
 | flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
@@ -367,8 +367,10 @@ agrees wherever the RTL's value is defined (`tools/README.rst`).
 flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
 against the synthesized netlist, guided by the stages that synthesis writes,
 then the synthesized netlist against the routed one, register by register
-(`make equiv-layout`). The flo_im_disp layout took 7 minutes in the heavy
-queue, and its two proof jobs under 3 minutes together.
+(`make equiv-layout`). The flo_im_disp layout of the current RTL, with the
+one-hot grant choice and the registered resynchronization, took 3.6 minutes
+with its two proof jobs and 1.9 GB at most, on four threads with the machine
+otherwise idle.
 
 flo_cm took 24 minutes on six threads, alone in the build machine's heavy
 queue, with at most 4.0 GB for the whole flow (the detailed router's own
