@@ -138,7 +138,7 @@ on, the same run took 94 minutes (`dv/tests/README.rst`).
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
-| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4) and at C(8,16,4) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
+| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and at C(8,16,4) on the RTL before the one-hot grant choice (not run since, listed) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
 | class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 33 cycles (407 before the kept class-0 requests were offered again in the second pass) | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
