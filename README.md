@@ -71,7 +71,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit d1aee18 ran `.ci/run` on the eight cores of the development machine alone in 24.5 minutes (1,470 s, 9,471 s of processor time, 12.4 GiB at most) and passed every target: lint, elab, coverage (94.8% of lines, 94.2% of branches, 32 of 32 cover points), formal (14 jobs pass, and the two listed class-0 bound jobs fail as listed), mutants (36 of 36 rows) and 111 test lines, of which 103 passed and the eight listed known issues failed as listed. Only documents changed after that run. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit d1aee18 ran `.ci/run` on the eight cores of the development machine alone in 24.5 minutes (1,470 s, 9,471 s of processor time, 12.4 GB at most) and passed every target: lint, elab, coverage (94.8% of lines, 94.2% of branches, 32 of 32 cover points), formal (14 jobs pass, and the two listed class-0 bound jobs fail as listed), mutants (36 of 36 rows) and 111 test lines, of which 103 passed and the eight listed known issues failed as listed. Only documents changed after that run. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
