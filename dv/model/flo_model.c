@@ -1613,6 +1613,12 @@ void flo_model_save_flow_baseline(void)
     memset(m.pause_seen, 0, sizeof m.pause_seen);
 }
 
+/* a flow reaching no paused pair, with at least min_cells in the saved run */
+static int flow_compared(int flow, int destination, int cls, int min_cells)
+{
+    return !m.pause_seen[destination * m.classes + cls] && flows.baseline[flow] >= min_cells;
+}
+
 /* worst change in parts per million over flows with at least min_cells in the saved run, -1 when none */
 int flo_model_flow_change(int min_cells)
 {
@@ -1625,7 +1631,7 @@ int flo_model_flow_change(int min_cells)
         for (int d = 0; d < m.ports; d++) {
             for (int p = 0; p < m.classes; p++) {
                 int i = flow_index(s, d, p);
-                if (m.pause_seen[d * m.classes + p] || flows.baseline[i] < min_cells) continue;
+                if (!flow_compared(i, d, p, min_cells)) continue;
                 double change = (double)labs(flows.delivered[i] - flows.baseline[i]) / (double)flows.baseline[i];
                 compared++;
                 sum += change;
@@ -1711,7 +1717,7 @@ int flo_model_flow_rate_change(int min_cells)
         for (int d = 0; d < m.ports; d++) {
             for (int p = 0; p < m.classes; p++) {
                 int i = flow_index(s, d, p);
-                if (m.pause_seen[d * m.classes + p] || flows.baseline[i] < min_cells) continue;
+                if (!flow_compared(i, d, p, min_cells)) continue;
                 double base = flow_slope(flows.baseline_binned, flows.bins, flows.span, i);
                 double paused = flow_slope(flows.binned, flows.bins, flows.span, i);
                 count_change[total] = (double)(flows.delivered[i] - flows.baseline[i]) / (double)flows.baseline[i];
