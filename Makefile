@@ -90,36 +90,44 @@ FORMAL_JOBS := $(sort $(wildcard dv/formal/*.sby))
 FORMAL_PARALLEL ?= $(JOBS)
 FORMAL_KNOWN := dv/formal/known_issues.txt
 
-# a job that did not pass: its log, and a failure unless listed
+# a job that did not pass: its log, and a failure unless listed. The list
+# names each job by its path under dv/formal without .sby, because the
+# bounded and the induction job of a store share a file name.
 define formal_missed
-if grep -q "^$$name " $(FORMAL_KNOWN); then \
-    echo "$(1): $$name did not pass, as listed in $(FORMAL_KNOWN)"; \
+if grep -q "^$$key " $(FORMAL_KNOWN); then \
+    echo "$(1): $$key did not pass, as listed in $(FORMAL_KNOWN)"; \
 else \
-    echo "$(1): $$name did not pass"; exit 1; \
+    echo "$(1): $$key did not pass"; exit 1; \
+fi
+endef
+
+define formal_passed
+if grep -q "^$$key " $(FORMAL_KNOWN); then \
+    echo "$(1): $$key is listed in $(FORMAL_KNOWN) but passed"; \
 fi
 endef
 
 formal:
 	mkdir -p $(BUILD)/formal
 	@printf '%s\n' $(FORMAL_JOBS) | xargs -P $(FORMAL_PARALLEL) -I{} sh -c ' \
-	    name=$$(basename {} .sby); \
+	    name=$$(basename {} .sby); key=$$name; \
 	    if $(SLOT) sby -f --prefix $(BUILD)/formal/$$name {} > $(BUILD)/formal/$$name.log 2>&1; then \
-	        grep -h "DONE" $(BUILD)/formal/$$name.log; \
+	        grep -h "DONE" $(BUILD)/formal/$$name.log; $(call formal_passed,formal); \
 	    else \
 	        tail -n 20 $(BUILD)/formal/$$name.log; $(call formal_missed,formal); \
 	    fi'
 
 # formal-induct: k-induction of the three cell stores, the dispatcher and the
 # fence with the credit counts, and the cycles the dispatcher's bound must
-# reach, outside ci for its run time. Each job proves its groups of
-# invariants one after the other
+# reach, outside ci for its run time (doc/formal.rst). Each job proves its
+# groups of invariants one after the other
 formal-induct:
 	mkdir -p $(BUILD)/formal-induct
 	@status=0; for job in $(sort $(wildcard dv/formal/induct/*.sby)); do \
-	    name=$$(basename $$job .sby); \
+	    name=$$(basename $$job .sby); key=induct/$$name; \
 	    if sby --sequential -f --prefix $(BUILD)/formal-induct/$$name $$job \
 	        > $(BUILD)/formal-induct/$$name.log 2>&1; then \
-	        grep -h "DONE" $(BUILD)/formal-induct/$$name.log; \
+	        grep -h "DONE" $(BUILD)/formal-induct/$$name.log; $(call formal_passed,formal-induct); \
 	    else \
 	        grep -h "DONE\|summary: .*returned" $(BUILD)/formal-induct/$$name.log; \
 	        ( $(call formal_missed,formal-induct) ) || status=1; \
@@ -132,10 +140,10 @@ formal-induct:
 formal-deep:
 	mkdir -p $(BUILD)/formal-deep
 	@status=0; for job in $(sort $(wildcard dv/formal/deep/*.sby)); do \
-	    name=$$(basename $$job .sby); \
+	    name=$$(basename $$job .sby); key=deep/$$name; \
 	    if sby -f --prefix $(BUILD)/formal-deep/$$name $$job \
 	        > $(BUILD)/formal-deep/$$name.log 2>&1; then \
-	        grep -h "DONE" $(BUILD)/formal-deep/$$name.log; \
+	        grep -h "DONE" $(BUILD)/formal-deep/$$name.log; $(call formal_passed,formal-deep); \
 	    else \
 	        grep -h "DONE\|summary: .*returned\|summary: .*failed\|Checking assertions in step" \
 	            $(BUILD)/formal-deep/$$name.log | tail -n 3; \
