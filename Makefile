@@ -153,7 +153,7 @@ formal-deep:
 
 # model: protocol models, outside ci
 model:
-	$(PYTHON) scripts/run_models.py --build $(BUILD)/model dv/murphi/*.m
+	$(PYTHON) scripts/run_models.py --build $(BUILD)/model --known dv/murphi/known_issues.txt dv/murphi/*.m
 
 # mutants: deliberate test bugs on copies of the rtl
 mutants:

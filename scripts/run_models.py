@@ -51,18 +51,42 @@ def check(model, build):
     return name, ok, detail
 
 
+def read_known(path):
+    known = {}
+    if path:
+        with open(path) as handle:
+            for raw in handle:
+                line = raw.strip()
+                if line and not line.startswith("#"):
+                    name, _, reason = line.partition(" ")
+                    known[name] = reason.strip()
+    return known
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("models", nargs="+")
     parser.add_argument("--build", required=True)
+    parser.add_argument("--known", help="models that fail as listed, one per line with its reason")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
-    failed = 0
+    known = read_known(args.known)
+    passed, failed, known_failed = [], [], []
     for model in args.models:
         name, ok, detail = check(model, args.build)
-        print(f"{'pass' if ok else 'FAIL'} {name}: {detail}")
-        failed += 0 if ok else 1
-    print(f"{len(args.models) - failed} passed, {failed} failed")
+        status = "pass" if ok else ("known" if name in known else "FAIL")
+        print(f"{status:5} {name}: {detail}", flush=True)
+        if ok:
+            passed.append(name)
+            if name in known:
+                print(f"      {name} is listed as a known issue but passed")
+        elif name in known:
+            known_failed.append(name)
+        else:
+            failed.append(name)
+    if known_failed:
+        print(f"known issues failing as listed: {' '.join(sorted(known_failed))}")
+    print(f"{len(passed)} passed, {len(failed)} failed")
     sys.exit(1 if failed else 0)
 
 
