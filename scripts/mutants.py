@@ -25,6 +25,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import tempfile
 import time
 
 import run_tests
@@ -111,13 +112,12 @@ def candidates(unit):
 def shuf(items, count, seed):
     if not items or count <= 0:
         return []
-    source = f"/tmp/flo-mutant-seed-{seed}"
-    with open(source, "wb") as handle:
-        handle.write(random.Random(seed).randbytes(1 << 16))
-    proc = subprocess.run(
-        ["shuf", "-n", str(count), f"--random-source={source}"],
-        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
-    os.remove(source)
+    with tempfile.NamedTemporaryFile(prefix="flo-mutant-seed-") as source:
+        source.write(random.Random(seed).randbytes(1 << 16))
+        source.flush()
+        proc = subprocess.run(
+            ["shuf", "-n", str(count), f"--random-source={source.name}"],
+            input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
     return proc.stdout.split()
 
 
