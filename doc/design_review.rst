@@ -1,11 +1,10 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it
-and were given only the requirements and the plan. They worked concrete cases
-through it and reported only faults they could show. A second review of the
-plan added the S rows, and reviews of later changes to the architecture
-continue them. Every row gives the failing case, its severity, the fix
+The architecture was reviewed before design, by working concrete cases
+through it and reporting only faults that could be shown. A second review
+added the S rows, and reviews of later changes to the architecture continue
+them. Every row gives the failing case, its severity, the fix
 now in the design or the reason for none, and the test or run that covers it.
 
 .. list-table::
@@ -93,7 +92,7 @@ now in the design or the reason for none, and the test or run that covers it.
      - serious
      - TLAST framing, with a framing error that discards through the next
        TLAST.
-     - top-level test ``reset_mid_cell``
+     - top-level test ``reset_midcell``
    * - R10
      - A group commit and a lookup of the same entry meet on a 1R1W copy whose
        read-during-write result is undefined.
@@ -170,10 +169,11 @@ now in the design or the reason for none, and the test or run that covers it.
        which would lengthen the IM-CM credit loop past its 10 credits.
      - serious
      - A wavefront step is a diagonal of two gate levels, so both passes fit
-       the five-cycle allocation. Synthesis still misses the clock in the
-       stage that runs the class-0 pass.
+       the five-cycle allocation. Synthesis of the dispatcher meets the
+       clock at m = 8.
      - zero-load latency test (25 cycles); synthesis of ``flo_im_disp``
-       (misses by 70 ps at m = 8, known issue)
+       (16 ps to spare at m = 8 and 9 ps at m = 12, and 174 ps short at
+       m = 16, a known issue in the top ``README.md``)
    * - S6
      - Preference for pinned queues can starve a free queue of the same class
        for good when two pinned queues are refilled every slot.
@@ -197,8 +197,9 @@ now in the design or the reason for none, and the test or run that covers it.
        class 1, so that the bank and link of a dropped class-0 grant go to
        class 0 first.
      - top-level test ``class0_free_queue`` at C(4,4,4): class 0 at one
-       cell every two slots beside full class-3 load, 37 cycles (407 before
-       the fix). The dispatcher unit test ``class0_retry`` at m = 4, 8 and
+       cell every two slots beside full class-3 load, 33 cycles on the RTL
+       of the release (407 before the fix). The dispatcher unit test
+       ``class0_retry`` at m = 4, 8 and
        16 was meant as the case above with a class-3 backlog in bank 0, but
        it also passes on the RTL before the fix (5 cycles), so it does not
        reproduce the case. The kept
@@ -277,7 +278,8 @@ now in the design or the reason for none, and the test or run that covers it.
        the dispatch read about 10 cycles after the header, then
        ``AVAIL_LAG`` and ``UPSTREAM_LAG``), or about 13% of line rate. A
        class-2 flow from port 0 to port 40 at 50% of line rate drops to that
-       rate, where the requirements allow a change of less than 1%.
+       rate, where the interface specification allows a change of less
+       than 1%.
      - serious
      - The threshold was not adopted. The park cap of S4 holds each parked
        location to 6 pool cells whatever the order of filling. A burst that
@@ -319,8 +321,9 @@ now in the design or the reason for none, and the test or run that covers it.
        64-cell class share of bank 0. ``avail_pool`` of class 2 stays 0, and
        a class-2 flow from port 0 to port 40 at 50% of line rate is left
        with rule b, about one cell per 14-cycle availability round trip.
-       The requirements allow a change of less than 1% and do not exempt
-       pairs fed near line rate, as the design manual does. The fixed cap
+       The interface specification allows a change of less than 1%. Its
+       bound on the pool cells of parked locations holds only for locations
+       fed below line rate, as the design manual states. The fixed cap
        of 7 of the first version met this case but not the same case with
        a parked multicast location added, because nine locations of 7 pool
        cells, the 4 of a moving location and K free cells need 70. A cap of
@@ -371,9 +374,9 @@ now in the design or the reason for none, and the test or run that covers it.
        against 1.001 without pause and 0.153 with the per-bank cap before
        the change. With two pairs it delivered 1.000. Top-level tests
        ``pause_parked.three`` (39.8% change) and, with a parked multicast
-       location as in D3, ``pause_parked.multicast`` (71.5%, 74.9% before
-       the placement rule of S16 and 42.7% while
-       S9 held multicast to half of line rate) fail on the current RTL and
+       location as in D3, ``pause_parked.multicast`` (74.9%, 71.5% with the
+       own-bank placement of S16, since taken back, and 42.7% while S9 held
+       multicast to half of line rate) fail on the RTL of commit bed3cc3 and
        are listed
    * - S15
      - The class-2 multicast queues of the eight inputs of IM 0 are pinned
@@ -451,7 +454,8 @@ now in the design or the reason for none, and the test or run that covers it.
        and runs to its end. A 0 written meanwhile takes effect after it.
      - ``fence`` unit test and the top-level lost-return tests (lane
        double errors, ``FENCE_REQ`` written 0 during the repair, a lost
-       return on a draining CM), not yet in the suite
+       return on a draining CM), each at C(2,2,2) in ``ci`` and at C(4,4,4)
+       in ``long``
    * - D3
      - Seven class-2 unicast pairs of OM 1 are parked from IM 0 on CMs 0 to
        6, and a multicast location to a group with a paused member is parked
@@ -506,9 +510,10 @@ now in the design or the reason for none, and the test or run that covers it.
        window over which the cells inside the fabric change by 0.2% of the
        offered cells or more fails as no measurement.
      - top-level tests ``uniform``, ``unbalanced``, ``single_flow``,
-       ``hot_spot``, ``multicast_rate`` and ``fence_line_rate`` at every
-       size, one seed in ``ci`` and three in ``long``, each printing
-       ``RESULT steady_window``
+       ``hot_spot``, ``multicast_rate`` and ``fence_line_rate``, each
+       printing ``RESULT steady_window``. Every line has three seeds in
+       ``long``, and one seed of the cheaper lines runs in ``ci``
+       (``dv/tests/README.rst``). No ``unbalanced`` line is in ``ci``
    * - E2
      - A fence ratio taken below saturation does not measure capacity. At
        load 0.8 the unfenced rate is 0.80, so a fabric stuck at 0.72 after
@@ -604,7 +609,11 @@ now in the design or the reason for none, and the test or run that covers it.
        lags 0 and 2, ``pool_cap_pause`` at lags 0, 2 and 4 (1.0041 to
        1.0049 of offered), ``pause_in_turn`` and ``pause_in_turn.class3``
        (0.000%), and gave 9.409% on ``pause_in_turn.multicast`` as the park
-       cap does. ``uniform.c222`` over 12,000 cycles after 3,000 of warm-up
+       cap then did. That was the earlier form of the test, whose bursts ran
+       at line rate beside the flow. With the bursts at the half of line
+       rate that the flow leaves, the test passes at 0.000% with the park
+       cap (seed 169). ``uniform.c222`` over 12,000 cycles after 3,000 of
+       warm-up
        on seeds 301 to 303 delivered 0.9865, 0.9936 and 0.9852 of offered,
        against 0.9826, 0.9901 and 0.9878 with the park cap. It ran ``single_flow.lag4`` at 0.635 of line rate, so it was taken
        back and the park cap stays. The pause acceptance at C(8,8,8) was not
@@ -639,7 +648,7 @@ now in the design or the reason for none, and the test or run that covers it.
        has a retry request (a row OR beside the first pass) would keep the
        rule that a bulk cell never takes a bank that class 0 could use. The
        wait is one slot, well inside the class-0 bound.
-     - ``class0_free_queue`` (37 cycles against 96) bounds the effect. The
+     - ``class0_free_queue`` (33 cycles against 96) bounds the effect. The
        dispatcher unit test ``class0_retry`` does not reproduce S7
    * - F3
      - The owner of a unicast location starts at reset on bank
