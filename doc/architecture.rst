@@ -93,14 +93,14 @@ Storage is split into locations. A location is the FIFO of cells for one
 (module input, class). Every location owns one reserved cell. The rest of a
 bank is a shared pool, divided into a share per class.
 
-=====  ====================================  ==========================  ========  ======  =====
-Stage  Bank                                  Locations                   Reserved  Pool    Cells
-=====  ====================================  ==========================  ========  ======  =====
-IM     one per module input a                N*c unicast, c multicast    260       256     516
-CM     one per crosspoint (source IM,        n*c unicast, c multicast    36        36      72
+=====  ====================================  ==============================  ========  ======  =====
+Stage  Bank                                  Locations                       Reserved  Pool    Cells
+=====  ====================================  ==============================  ========  ======  =====
+IM     one per module input a                PORTS*c unicast, c multicast    260       256     516
+CM     one per crosspoint (source IM,        n*c unicast, c multicast        36        36      72
        destination OM)
-OM     one per crosspoint (CM, port)         c unicast, c multicast      8         24      32
-=====  ====================================  ==========================  ========  ======  =====
+OM     one per crosspoint (CM, port)         c unicast, c multicast          8         24      32
+=====  ====================================  ==============================  ========  ======  =====
 
 The pool of a bank is the class share times c, with shares of 64, 9 and 6
 cells in the IM, CM and OM. The shares do not shrink with n or r, because each
@@ -173,10 +173,12 @@ unbalanced load at w = 1 (``unbalanced.w100.c444``) from 0.976 to 0.960, and
 to 0.969 with an epoch of 64 cycles, which was not adopted because it widens
 the window of the previous paragraph to 128 cycles.
 
-In the CM, the class share of 9 is exactly one IM-CM-IM credit loop (1
-reserved and 9 pool cells give 10 credits in 18 cycles), so a location alone
-in a crosspoint bank needs all of it, and no cap below the share per bank can
-leave room beside a parked location. IM b instead applies ``LOC_CAP`` to each
+In the CM, the class share of 9 covers one IM-CM-IM credit loop at its
+18-cycle budget (1 reserved and 9 pool cells give 10 credits in 18 cycles).
+At that budget a location alone in a crosspoint bank needs all of it, and no
+cap below the share per bank can leave room beside a parked location. The
+loop was measured at 14 cycles, which needs 7 credits and leaves 3 (Budgets),
+but the caps are sized for the budget. IM b instead applies ``LOC_CAP`` to each
 of its CM locations (b, d, p) summed over all center modules. The location
 may take a pool cell in CM j only while the class-share and per-bank tests of
 CM j pass and its pool cells in all CMs together are below ``LOC_CAP`` (9 by
@@ -237,7 +239,7 @@ is the first invariant of the design.
 Dispatch and ordering
 ---------------------
 
-Each IM has ``N*c`` unicast queues and ``c`` multicast queues per module
+Each IM has ``PORTS*c`` unicast queues and ``c`` multicast queues per module
 input, stored as linked lists in that input's bank. The pin table holds, for
 each queue, its pinned CM and the count of its cells that are in that CM or
 on their way to it. A queue with a count of 0 is free.
@@ -304,9 +306,9 @@ started finishes.
 Multicast
 ---------
 
-The group table holds 1,024 entries of N bits and is read in the ingress, once
-per multicast cell. Each ingress keeps one 1R1W copy of the table per two
-ports, so every port can look up one cell per slot. A commit writes one whole
+The group table holds 1,024 entries of ``PORTS`` bits and is read in the
+ingress, once per multicast cell. Each ingress keeps one 1R1W copy of the
+table per two ports, so every port can look up one cell per slot. A commit writes one whole
 entry into every copy in one cycle, and a lookup of the entry being written in
 that cycle gets the new entry by bypass. Each group has a valid flag in flops,
 cleared by reset and set by a commit.
@@ -578,7 +580,8 @@ pinned queue whenever it is offered never turns urgent while the round robin
 offers such a dropped queue in between (``model_count``).
 
 ``make model`` stops at the first counterexample, after 248,565 states, in
-48 s and 35 MB. With the bound taken out, the model finds no error, progress
+48 s and 35 MB, and reports the model as failing as listed in
+``dv/murphi/known_issues.txt``. With the bound taken out, the model finds no error, progress
 included, in 968,925 states, in 1,090 s on a core shared with other jobs
 (about 570 s of processor time) and 79 MB, of which the proof of the
 liveness property after the search takes about 480 s.
