@@ -222,14 +222,18 @@ grows through the window. A flow that keeps its rate owes only the cells of
 its latency at the end, and that number still differs from run to run. The
 window must therefore let each compared flow deliver at least 100 cells for
 every cell by which its cells owed at the end can differ between the runs, or
-the 1% cannot be resolved. In the random placement at C(4,4,4) (flows of 0.15
-of line rate, load 0.6 per port, 16,000 cycles, seeds 141 and 142) the most
-changed flows owed at most 9 cells at the end in either run and changed by 1
-to 5 cells, 0.42% at most on about 1,200 cells. With load 0.6 spread over
-every pair in three classes and a window of 3,000 cycles, a pair of 294 cells
-delivered 4 cells more with the pause and owed 4 fewer at the end, which is
-1.36% and below the resolution of that window. Over 9,000 cycles on the same
-seed no pair changed by more than 2 cells of 904, or 0.22%.
+the 1% cannot be resolved. On the RTL of commit 4563cc9, in the random
+placement at C(4,4,4) (flows of 0.15 of line rate, load 0.6 per port, 16,000
+cycles, seeds 141 and 142), the most changed flows owed at most 9 cells at
+the end in either run and changed by 1 to 5 cells, 0.42% at most on about
+1,200 cells. With load 0.6 spread over every pair in three classes and a
+window of 3,000 cycles, a pair of 294 cells delivered 4 cells more with the
+pause and owed 4 fewer at the end, which is 1.36% and below the resolution
+of that window. Over 9,000 cycles on the same seed no pair changed by more
+than 2 cells of 904, or 0.22%. On the RTL of commit bed3cc3 the lines
+``pause_isolation.c444`` and ``pause_isolation.c444.long`` (seed 341) gave
+1.567% (a pair of 319 cells against 324, owing 5 fewer at the end) and
+0.115%.
 
 The limit therefore applies to the rate, not to the count at the window end.
 Each compared flow's cumulative count of delivered cells is sampled every 250
@@ -560,7 +564,8 @@ Bit  Name             Set by
 1    ``FRAME_ERR``    a framing error on any port
 2    ``ROOM_DROP``    a cell dropped for no room
 3    ``ECC_SINGLE``   a corrected single-bit error
-4    ``ECC_DOUBLE``   an uncorrectable error in cell data
+4    ``ECC_DOUBLE``   an uncorrectable error in cell data, or a cell
+                      dropped for an error in its control fields
 5    ``FATAL``        any bit of ``FATAL_STATUS``
 6    ``FENCE_DONE``   a center module reached ``FENCE_STATUS``
 7    ``FLUSH_DONE``   a flushed port became empty
@@ -574,8 +579,8 @@ the clear leaves the bit set. ``irq`` is registered and follows
 [31] ``VALID``, [19:16] cause code (1 header, 2 framing, 3 no room, 4 ECC
 single, 5 ECC double, 6 control double, 7 counter range, 8 tag FIFO
 overflow), [13:12] class, [5:0] port (the input port for codes 1 to 3, the
-source port for codes 4 and 5, and 0 with class 0 for codes 6 to 8). A write
-clears it. An error in the same cycle as the write is captured. Of several
+source port for codes 4 and 5, and for codes 6 to 8 the center module k of
+a lost return, else 0, with class 0). A write clears it. An error in the same cycle as the write is captured. Of several
 errors in one cycle the first in this order is captured: ingress errors,
 errors found on reading an IM bank, at a CM output, in the control fields
 arriving at a CM, at an OM link input and on reading an OM bank for a port,
