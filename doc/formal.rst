@@ -22,7 +22,11 @@ fence's resynchronization is reached. ``make formal-deep`` runs the bounded
 check of order from source to destination on the whole fabric, whose bound
 no solver reaches in CI time. Both targets are outside CI. Every target
 fails in the same way, except for a job named in
-``dv/formal/known_issues.txt``, whose failure is reported as listed.
+``dv/formal/known_issues.txt``, whose failure is reported as listed. The list
+names a job by its path under ``dv/formal`` without ``.sby``
+(``im_disp_free``, ``induct/cm_bank``, ``deep/top_order``), because the
+bounded and the induction job of a store share a file name. A listed job
+that passes is reported too.
 
 Every proved invariant is also written as concurrent assertions in a bound
 checker that the top-level testbench loads (``dv/tb/tb.f``), so it is checked
@@ -258,7 +262,7 @@ OM bank order and reuse    flo_om        smtbmc bitwuzla  k-induction, 1  pass  
 IM to CM credits           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
-CM bank groups 0, 1, 3    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
+CM bank groups 0, 1, 3     flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
 IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  out of memory, bounded  over 2.5 GB
 fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    197 s
 fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     130 s
@@ -277,6 +281,15 @@ and asserts that the module is still drained in that cycle. It passed so in
 197 s beside a synthesis run. The dispatcher's induction keeps the registered
 request clear as part of its count group, because its harness never
 resynchronizes.
+
+``make formal-induct`` runs its jobs one after another. Those that pass took
+about 43 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
+fence 197 and 130 s). The CM bank's and the IM store's inductions do not
+pass and are listed in ``dv/formal/known_issues.txt``. The CM bank's address
+group and the four groups of the IM store run to their limit of 30 minutes
+each, unless the IM store runs out of memory first, and the time of
+``induct/im_disp_reach`` was not recorded (limit 20 minutes), so the target
+can take up to about four hours.
 
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
@@ -646,7 +659,8 @@ prove a repaired one beyond 18 to 60 cycles.
 The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
 their shadow invariants are checked by their twins in the top-level tests.
 Three of the CM bank's four induction groups pass, and the IM store's
-induction needs more memory than one proof may take here.
+induction needs more memory than one proof may take here. Both inductions
+are listed as known issues of ``make formal-induct``.
 
 The fence is proved to resynchronize only a drained module under the
 latencies of abstraction 14, which the top-level tests check at every charge
