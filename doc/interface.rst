@@ -232,8 +232,8 @@ pause and owed 4 fewer at the end, which is 1.36% and below the resolution
 of that window. Over 9,000 cycles on the same seed no pair changed by more
 than 2 cells of 904, or 0.22%. On the RTL of commit bed3cc3 the lines
 ``pause_isolation.c444`` and ``pause_isolation.c444.long`` (seed 341) gave
-1.567% (a pair of 319 cells against 324, owing 5 fewer at the end) and
-0.115%.
+1.567% (a pair that delivered 324 cells with the pause against 319 without
+it, owing 5 fewer at the end) and 0.115%.
 
 The limit therefore applies to the rate, not to the count at the window end.
 Each compared flow's cumulative count of delivered cells is sampled every 250
@@ -580,12 +580,12 @@ the clear leaves the bit set. ``irq`` is registered and follows
 single, 5 ECC double, 6 control double, 7 counter range, 8 tag FIFO
 overflow), [13:12] class, [5:0] port (the input port for codes 1 to 3, the
 source port for codes 4 and 5, and for codes 6 to 8 the center module k of
-a lost return, else 0, with class 0). A write clears it. An error in the same cycle as the write is captured. Of several
-errors in one cycle the first in this order is captured: ingress errors,
-errors found on reading an IM bank, at a CM output, in the control fields
-arriving at a CM, at an OM link input and on reading an OM bank for a port,
-and then codes 6, 7 and 8. Within each group the lowest port or link index
-wins.
+a lost return, else 0, with class 0). A write clears it. An error in the
+same cycle as the write is captured. Of several errors in one cycle the
+first in this order is captured: ingress errors, errors found on reading an
+IM bank, at a CM output, in the control fields arriving at a CM, at an OM
+link input and on reading an OM bank for a port, and then codes 6, 7 and 8.
+Within each group the lowest port or link index wins.
 
 ``FATAL_STATUS`` bits: [0] ``CTL_DOUBLE``, [1] ``COUNT_RANGE``,
 [2] ``TAG_OVERFLOW``. A write of 1 clears a bit.
