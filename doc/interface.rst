@@ -514,7 +514,7 @@ ignored.
 Offset      Name                   Access  Reset         Description
 ==========  =====================  ======  ============  ==========================================
 0x0000      ``ID``                 RO      0x464C5346    block identifier
-0x0004      ``VERSION``            RO      0x00010000    register map version
+0x0004      ``VERSION``            RO      0x00010000    release, [31:16] major, [15:0] minor (1.0)
 0x0008      ``CONFIG``             RO      parameters    [7:0] n, [15:8] m, [23:16] r, [31:24] c
 0x000C      ``GROUP_COUNT``        RO      ``GROUPS``    multicast groups
 0x0010      ``CTRL``               RW      0             [0] ``AUTO_FENCE``, fence on a fatal error

@@ -7,7 +7,11 @@
 #define FLO_ID                      0x0000u
 #define FLO_ID_VALUE                0x464C5346u
 #define FLO_VERSION                 0x0004u
-#define FLO_VERSION_VALUE           0x00010000u
+#define FLO_VERSION_VALUE           0x00010000u /* release 1.0 */
+#define FLO_VERSION_MAJOR_SHIFT     16
+#define FLO_VERSION_MAJOR_MASK      0xFFFF0000u
+#define FLO_VERSION_MINOR_SHIFT     0
+#define FLO_VERSION_MINOR_MASK      0x0000FFFFu
 #define FLO_CONFIG                  0x0008u
 #define FLO_CONFIG_N_SHIFT          0
 #define FLO_CONFIG_N_MASK           0x000000FFu
