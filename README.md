@@ -87,27 +87,37 @@ parentheses ran that line of its list.
 
 ### Acceptance at the default size, C(8,8,8) with four classes
 
-| Use case and test | Result | Target | Measured by |
-|---|---|---|---|
-| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | `make test` (`zero_load_latency.c888`) |
-| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells (a) | at most 96 | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c, d) | below 1% | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
-| 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering (d) | below 1% | `make test-long` (`pause_flows.hard`) |
-| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept (b) | 0.99 | `make test-long` (`uniform.long`) |
-| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | `make test-long` (`hot_spot.c888`) |
-| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window (d) | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100`), listed below |
-| 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
-| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order (a) | 0.97 | `make test-long` (`multicast_member_pause`) |
-| 5. fence at line rate, rate 1,000 to 2,000 cycles after the request | 0.8595 of line rate, drained in 192 cycles, no loss or reordering (a) | 7/8 of line rate | `make test-long` (`fence_line_rate`), listed below |
-| 5. a line-rate flow through each fenced module in turn | 0.9918 of line rate, longest drain 21 cycles, no loss or reordering (a) | | `make test-long` (`fence_flow`) |
-| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle (a) | | `make test-long` (`reset_all_ports`) |
+The RTL column gives the design each figure was measured on. "1.0" is the
+RTL of this release, which has not changed since commit 1052be4. The other
+rows ran on earlier RTL and have not been run again on 1.0 for lack of
+machine time (listed below).
 
-(a) Measured on the RTL before the IM park cap, the summed CM cap and the
-registered CM caps of the dispatcher, and not run again since, for lack of
-machine time. (b) Measured before the dispatcher's registered CM caps, its
-spread rule and its class-0 retry, with the window of
-the time, before the steady-state method. (c) The gate is the change of
-each flow's delivery rate, the least-squares slope of its delivered count over
+| Use case and test | Result | Target | RTL | Measured by |
+|---|---|---|---|---|
+| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 1.0 | `make test` (`zero_load_latency.c888`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells | at most 96 | before the IM park cap (a) | `make test-long` (`class0_latency`) |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c) | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
+| 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows.hard`) |
+| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | before the registered CM caps (b) | `make test-long` (`uniform.long`) |
+| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | 4d87ef3, before the containment of control errors | `make test-long` (`hot_spot.c888`) |
+| 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
+| 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
+| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order | 0.97 | before the IM park cap (a) | `make test-long` (`multicast_member_pause`) |
+| 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1.0 | `make test-long` (`fence_line_rate`), listed below |
+| 5. a line-rate flow through each fenced module in turn | 0.9918 of line rate, longest drain 21 cycles, no loss or reordering | | before the IM park cap (a) | `make test-long` (`fence_flow`) |
+| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | before the IM park cap (a) | `make test-long` (`reset_all_ports`) |
+
+The corner cases of the requirements have C(8,8,8) lines that have not run
+(`fence_pinned.c888`, `pause_queue_cap.c888`, `reset_full.c888`,
+`pool_cap_pause.long`, `ecc_double.c888`, `reset_traffic.c888`). Their
+C(2,2,2) lines run in `make test` and pass (`dv/tests/README.rst`, Corner
+cases).
+
+(a) The RTL before the IM park cap, the summed CM cap and the registered CM
+caps of the dispatcher. (b) The RTL before the dispatcher's registered CM
+caps, its spread rule and its class-0 retry, measured with the window of the
+time, before the steady-state method. (c) The gate is the change of each
+flow's delivery rate, the least-squares slope of its delivered count over
 the window sampled every 250 cycles, as the interface specification states
 (Pause isolation). The change of the plain count over the window is printed
 beside it and stays a listed known issue (`pause_flows.count`, 1.470% on seed
@@ -115,22 +125,28 @@ beside it and stays a listed known issue (`pause_flows.count`, 1.470% on seed
 cells at the ends of the first three quarters of the window and by 16 to 21
 at its end, so its cells were late at the end and its rate kept: the worst,
 from port 61 to port 46 in class 3 on seed 150, differed by +1, -11, -2 and
-+21 cells, and its rate by 0.128%. The same seed gave a count
-change of 0.923% on the RTL before the class-0 retry and 1.172% before the
-registered caps and the spread
-rule. (d) Measured on the RTL of commit bed3cc3, run straight in the
-simulator on two cores beside other jobs, without the pause monitor
-(`dv/tests/README.rst` gives each run's time and memory). The two dispatcher
-changes merged after them, the registered resynchronization and the one-hot
-choice of the granted queue, gave the same result lines as before on 33 unit
-and top-level lines, and change nothing outside a resynchronization, which
-these runs do not have.
++21 cells, and its rate by 0.128%. (d) The RTL of commit bed3cc3, run
+straight in the simulator on two cores beside other jobs, without the pause
+monitor (`dv/tests/README.rst` gives each run's time and memory). Release
+1.0 adds two dispatcher changes to it, the registered resynchronization and
+the one-hot choice of the granted queue. With them, 33 unit and top-level
+lines gave the same result lines as before, a bounded comparison of the old
+and new matching agreed on every valid output for 16 cycles at C(2,2,2)
+(G2 of the design review), and the registered resynchronization changes
+only what follows a resynchronization, which these runs do not have. (e) Seed 153, center module 0
+fenced, after 20,000 cycles of warm-up. Over the unfenced run's window of
+6,000 cycles from the request the cells inside the fabric grew from 10,092
+to 10,829, 0.384% of the cells offered where the steady-state method allows
+0.2%, so the test fails as not a measurement. The run took 46.7 minutes and
+12.2 GiB at most.
 
-A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and about
-5 GB while it runs. Each `pause_flows` run above, two runs of 22,000 cycles,
-took 28 to 32 minutes and 13.1 to 13.4 GiB at most on two cores beside
-other jobs. With the pause monitor bound, which sorts what each flow waited
-on, the same run took 94 minutes (`dv/tests/README.rst`).
+A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and 8 to
+10 GB while it runs at full load. Each `pause_flows` run above, two runs of
+22,000 cycles, took 28 to 32 minutes and 13.1 to 13.4 GiB at most on two
+cores beside other jobs. `fence_line_rate` on 1.0, two runs of about 26,000
+and 22,000 cycles at full load, took 46.7 minutes. With the pause monitor
+bound, which sorts what each flow waited on, a `pause_flows` run took 94
+minutes (`dv/tests/README.rst`).
 
 ### Reduced sizes
 
@@ -138,7 +154,7 @@ on, the same run took 94 minutes (`dv/tests/README.rst`).
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
-| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and at C(8,16,4) on the RTL before the one-hot grant choice (not run since, listed) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
+| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and 24 to 25 over 29 cells at C(8,16,4) on 1.0 (61 s, 6.0 GiB) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
 | class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 33 cycles (407 before the kept class-0 requests were offered again in the second pass) | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
@@ -361,7 +377,7 @@ Every row was laid out with the current port timing. Each "proved" is one
 equivalence job of the routed netlist against the RTL (at most 75 s and
 1.3 GB in the rows laid out before the second pass). The references of
 flo_cm, flo_im_buf and flo_im_disp hold undefined values (reads past the end
-of arrays of other than 2^n entries, which the design never issues), so
+of arrays of other than 2^n entries, which no test has shown it to issue), so
 their proofs let such a value of the RTL be any value, and the netlist
 agrees wherever the RTL's value is defined (`tools/README.rst`).
 flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
@@ -444,4 +460,4 @@ are listed one a line in `dv/tests/known_issues.txt`.
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
-| Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which the design never issues. |
+| Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which no test has shown the design to issue. |
