@@ -356,25 +356,29 @@ the margin) and mended them, and the worst slew after detailed routing was
 
 | Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|
-| flo_ingress | current | 156,634 | 720.3 / 841.4 | 36.9 / 19.3 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
-| flo_im_buf | current | 748,567 | 452.4 / 797.0 | 27.2 / 8.5 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | current | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | current | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_ingress | 1.0 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
+| flo_im_buf | 1.0 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
+| flo_im_disp | 1.0 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_cm | 1.0 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
 | flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
-| flo_egress | current | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
-| flo_credit | current | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | current | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
-| flo_stats | current | 142,506 | 595.3 / 1,171.8 | 25.3 / 19.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | current | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
+| flo_egress | 1.0 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
+| flo_credit | 1.0 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
+| flo_fence | 1.0 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_stats | 1.0 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
+| flo_regs | 1.0 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-Antenna counts were 0 in every row. flo_im_buf, flo_im_disp, flo_cm, flo_om,
-flo_credit and flo_fence were laid out with the second design repair pass, and
-the other rows before it.
+The RTL column names the design laid out. "1.0" is the RTL of this release.
+flo_ingress, flo_im_buf, flo_cm and flo_stats were laid out again on it, after
+the module number of the first three became an input port and flo_stats
+changed its ECC counting. flo_cm gave the same figures as before, because its
+input stages take their number from a constant inside the unit. Antenna
+counts were 0 in every row. flo_egress and flo_regs were laid out before the
+second design repair pass, and the other rows with it.
 Every row was laid out with the current port timing. Each "proved" is one
 equivalence job of the routed netlist against the RTL (at most 75 s and
 1.3 GB in the rows laid out before the second pass). The references of
 flo_cm, flo_im_buf and flo_im_disp hold undefined values (reads past the end
-of arrays of other than 2^n entries, which no test has shown it to issue), so
+of arrays of other than 2^n entries, which no test has shown the design to issue), so
 their proofs let such a value of the RTL be any value, and the netlist
 agrees wherever the RTL's value is defined (`tools/README.rst`).
 flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
@@ -385,12 +389,12 @@ one-hot grant choice and the registered resynchronization, took 3.6 minutes
 with its two proof jobs and 1.9 GB at most, on four threads with the machine
 otherwise idle.
 
-flo_cm took 24 minutes on six threads, alone in the build machine's heavy
-queue, with at most 4.0 GB for the whole flow (the detailed router's own
-peak was 3,967 MB), and its proof 183 s and 3.6 GB on four threads. flo_om
-took 18 minutes and 3.6 GB at most, and its proof 67 s and 1.5 GB. The
-earlier flo_cm run that was killed for memory in detailed routing ran beside
-a full-size simulation.
+On the RTL of 1.0, with two layouts and the full-size synthesis sharing
+eight cores, flo_cm took 36 minutes with its proof and 4.0 GB at most,
+flo_im_buf 21 minutes with its two proof jobs and 3.3 GB, flo_ingress 8.3
+minutes and 1.3 GB, and flo_stats 7.6 minutes and 1.4 GB. An earlier flo_cm
+run that was killed for memory in detailed routing ran beside a full-size
+simulation.
 
 The clock trees of the units with many RAM macros reach their registers far
 later than the 180 ps of the SDC. Measured after the clock tree step of
