@@ -43,8 +43,8 @@ module flo_order_inv #(
     end else begin
       unmatched <= 1'b0;
       for (int p = 0; p < PORTS; p++) begin
-        automatic logic [511:0] beat = s_axis_tdata[p*512+:512];
         if (s_axis_tvalid[p] && s_axis_tready[p]) begin
+          automatic logic [511:0] beat = s_axis_tdata[p*512+:512];
           in_first[p] <= s_axis_tlast[p];
           if (in_first[p] && !s_axis_tlast[p] && !beat[HDR_MC_BIT]
               && beat[HDR_DEST_LSB+:HDR_DEST_W] < PORTS && beat[HDR_CLASS_LSB+:HDR_CLASS_W] < CLASSES)
@@ -53,8 +53,8 @@ module flo_order_inv #(
         end
       end
       for (int d = 0; d < PORTS; d++) begin
-        automatic logic [511:0] beat = m_axis_tdata[d*512+:512];
         if (m_axis_tvalid[d] && m_axis_tready[d]) begin
+          automatic logic [511:0] beat = m_axis_tdata[d*512+:512];
           out_first[d] <= m_axis_tlast[d];
           if (out_first[d] && !beat[HDR_MC_BIT]) begin
             automatic int key = flow_key(beat[HDR_SRC_LSB+:HDR_SRC_W], d, beat[HDR_CLASS_LSB+:HDR_CLASS_W]);
