@@ -245,21 +245,30 @@ module flo_slot_mon #(
       // link that another bank's queues are pinned to, or onto a clear link
       always @(posedge clk) begin
         if (flo_top.g_im[b].u_im_disp.load_d && active) begin
+          automatic bit [CENTERS-1:0] pinned_by[MOD_PORTS];
+          automatic bit scanned = 1'b0;
           for (int a = 0; a < MOD_PORTS; a++) begin
             automatic int q = flo_top.g_im[b].u_im_disp.take_queue[a*QUEUE_W+:QUEUE_W];
             automatic int j = flo_top.g_im[b].u_im_disp.take_link[a*CM_W+:CM_W];
             if (flo_top.g_im[b].u_im_disp.take_vld[a] && flo_top.g_im[b].u_im_disp.q_free[a*QUEUES+q]) begin
-              automatic bit own = 1'b0;
+              automatic bit own;
               automatic bit other = 1'b0;
-              for (int x = 0; x < MOD_PORTS; x++) begin
-                for (int y = 0; y < QUEUES; y++) begin
-                  automatic int i = x * QUEUES + y;
-                  if (!flo_top.g_im[b].u_im_disp.q_free[i] && flo_top.g_im[b].u_im_disp.q_pin[i*CENTERS+j]) begin
-                    if (x == a) own = 1'b1;
-                    else other = 1'b1;
+
+              // links that each bank's pinned queues hold, gathered once a slot
+              if (!scanned) begin
+                scanned = 1'b1;
+                for (int x = 0; x < MOD_PORTS; x++) begin
+                  pinned_by[x] = '0;
+                  for (int y = 0; y < QUEUES; y++) begin
+                    automatic int i = x * QUEUES + y;
+                    if (!flo_top.g_im[b].u_im_disp.q_free[i])
+                      pinned_by[x] |= flo_top.g_im[b].u_im_disp.q_pin[i*CENTERS+:CENTERS];
                   end
                 end
               end
+
+              own = pinned_by[a][j];
+              for (int x = 0; x < MOD_PORTS; x++) if (x != a && pinned_by[x][j]) other = 1'b1;
               if (own) im_place[0]++;
               else if (other) im_place[1]++;
               else im_place[2]++;
@@ -498,24 +507,27 @@ module flo_slot_scan #(
           automatic int p = q % CLASSES;
           if (flo_im_disp.q_nonempty[i]) begin
             automatic bit free = flo_im_disp.q_free[i];
-            automatic
-            bit
-            stop = flo_im_disp.q_held[i] || flo_im_disp.q_avoid[i];
-            for (int j = 0; j < CENTERS; j++) begin
-              automatic bit here = flo_im_disp.q_pin[i*CENTERS+j];
-              automatic bit room;
+            automatic bit stop = flo_im_disp.q_held[i] || flo_im_disp.q_avoid[i];
+            automatic bit [CENTERS-1:0] here = flo_im_disp.q_pin[i*CENTERS+:CENTERS];
+            if (!free) begin
+              if (stop) held |= here;
+              pinned |= ~here;
+            end
+
+            // room matters only where neither hold nor pin already named the link
+            if (!stop && (free || here != '0)) begin
+              automatic bit [CENTERS-1:0] room;
               if (q < UC_QUEUES) begin
-                room = flo_im_disp.cred1_uc[(j*CLASSES+p)*PORTS+q/CLASSES];
+                for (int j = 0; j < CENTERS; j++)
+                  room[j] = flo_im_disp.cred1_uc[(j*CLASSES+p)*PORTS+q/CLASSES];
               end else begin
                 automatic
                 logic [MODULES-1:0]
                 omset = flo_im_disp.mc_omset[(a*CLASSES+p)*MODULES+:MODULES];
-                room = &(flo_im_disp.cred1_mc[(j*CLASSES+p)*MODULES+:MODULES]
-                    | ~omset);
+                for (int j = 0; j < CENTERS; j++)
+                  room[j] = &(flo_im_disp.cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
               end
-              if (!free && here && stop) held[j] = 1'b1;
-              else if (!free && !here) pinned[j] = 1'b1;
-              else if (!room && !stop) credit[j] = 1'b1;
+              credit |= ~room & (free ? '1 : here);
             end
           end
         end
