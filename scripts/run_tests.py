@@ -5,7 +5,8 @@ Unit list lines:      name top filelist seed list [+plusarg ...]
 Top-level list lines: name MOD_PORTS CENTERS MODULES CLASSES seed cycles list [+plusarg ...]
 
 The simulator command comes from the environment (FLO_SIM, FLO_SIM_SEED,
-FLO_SIM_PARAM, FLO_SIM_RANDOM), which the make include sets. A top-level line
+FLO_SIM_PARAM, FLO_SIM_RANDOM, and FLO_SIM_LARGE for the lines of more than
+FULL_SIZE_PORTS ports), which the make include sets. A top-level line
 may add parameter overrides as NAME=VALUE words, and tests named
 random_start.* start the design from random register values. A test passes
 only when the simulator exits 0 and prints "PASS <name>". A test named in the
@@ -126,6 +127,8 @@ def model_sources():
 
 def command(test, build):
     sim = shlex.split(os.environ["FLO_SIM"])
+    if test["large"]:
+        sim += shlex.split(os.environ.get("FLO_SIM_LARGE", ""))
     words = sim + ["-f", test["filelist"], "--top", test["top"]]
     words += [os.environ["FLO_SIM_SEED"], test["seed"]]
     if test["random"]:
