@@ -3,11 +3,18 @@
 
 # simulator, used by scripts/run_tests.py and scripts/mutants.py
 # one simulation thread each, because the runners already keep every core busy
-# with parallel jobs, and more threads per job only oversubscribe the machine
+# with parallel jobs, and more threads per job only oversubscribe the machine.
+# At C(4,4,4) --threads 2 gave no gain either, nor did --no-cover, --check off
+# or --cache (dv/tests/README.rst, Cost of a full-size run)
 export FLO_SIM := poppy sim --threads 1 +incdir+$(INCDIR)
 export FLO_SIM_SEED := --seed
 export FLO_SIM_PARAM := -G
 export FLO_SIM_RANDOM := --two-state=random:SEED --two-state-module flo_top
+
+# lines above 16 ports: most of the peak of a run is code that the simulator
+# compiles while it runs, and two compiling threads lowered the peak of a
+# 14,500-cycle uniform at C(4,4,4) from 2.7 to 1.9 GB without slowing it
+export FLO_SIM_LARGE := --build-threads 2
 
 # mutant runs: a status file that gives the simulated end time, a limit in
 # simulated time that serves as the cycle watchdog, and the elaboration check
