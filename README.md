@@ -211,12 +211,14 @@ minutes (`dv/tests/README.rst`).
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size. Slack is the synthesis estimate of
-the layout. Area includes the RAM macros.
+the layout. Area includes the RAM macros. Every row is of the RTL of 1.0
+except flo_cm and flo_om, which were synthesized before the containment of
+control errors and before their module numbers became input ports.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
-| flo_ingress | 150 | 75,078 | 16,561 | 128 | 40,631 | `make synth` |
-| flo_im_buf | 3 | 531,060 | 78,395 | 288 | 502,190 | `make synth` |
+| flo_ingress | 186 | 74,512 | 16,609 | 128 | 40,573 | `make synth` |
+| flo_im_buf | 25 | 529,338 | 78,427 | 288 | 502,143 | `make synth` |
 | flo_im_disp | 16 | 1,015,118 | 81,260 | 0 | 115,791 | `make synth SYN_TOP=flo_im_disp` |
 | flo_im_disp at m = 12 | 9 | 1,351,281 | 93,593 | 0 | 153,303 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` |
 | flo_im_disp at m = 16 | -174 | 1,674,100 | 104,181 | 0 | 189,020 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
