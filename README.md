@@ -268,11 +268,14 @@ run with the new ones.
 At C(8,8,8) with four classes it missed the clock by 30 ps in flo_im_disp,
 on the path from the `cm_enable` input to a free-queue register of the
 candidate stage. The dispatcher now registers `cm_enable` at its input, and
-alone it meets the clock (the unit table above). The two levels have not been
-run again since. The flo_cm, flo_om, flo_egress, flo_ingress and flo_im_buf
-models were built on the same RTL and constraints before the dispatcher's
-last change and reused, because their sources did not change. The
-dispatcher and the top level took 9.8 minutes and 7.4 GB at most:
+alone it meets the clock (the unit table above). In that run the flo_cm,
+flo_om, flo_egress, flo_ingress and flo_im_buf models were reused from an
+earlier build, on RTL older than the dispatcher's, and the dispatcher and
+the top level took 9.8 minutes and 7.4 GB at most. A run of `make synth` on
+the RTL of 1.0 with the timer's models synthesized flo_ingress and flo_im_buf
+(the unit table above) and was stopped after 49 minutes, beside two layouts,
+while the timer was still writing the model of flo_im_buf after 38 minutes,
+with the dispatcher, flo_cm, flo_om and flo_egress still to come:
 
 | Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
@@ -456,7 +459,7 @@ reordering of cells or a hang.
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | `flo_im_disp` misses 384 MHz at m = 16 | At m = 16 the dispatcher misses by 174 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), where it had missed by 921 ps. At m = 8 it meets the clock with 16 ps to spare and at m = 12 with 9 ps, where it had missed by 252 ps. The granted queue is now chosen one-hot from candidates computed beside the matching from the registers of stage b, and the `resync` request is registered before it clears the credit counts, which took the matching and the `resync` path (609 ps short at m = 16) off the worst paths. The worst path at m = 16 runs from the registered CM caps through the least loaded link of the free pick to a free-queue register of the candidate stage, as at m = 8. A matching of one chain of first-free picks per pass met the clock at m = 16 in a synthesis of `flo_im_match` alone, but delivered 0.9890 of offered on `uniform.c222` (seed 60) against 0.9930, and was not kept. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
-| Whole-design synthesis at C(8,8,8) and C(4,4,4) not run with the OpenROAD timing models | Only C(2,2,2) has run with them (`make synth SYN_FULL_PARAMS=...`, worst slack 4 ps). A full-size run takes the build machine alone for 10 minutes or more and did not get a turn. |
+| Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1.0 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows took 1,465 s of wall time beside the other targets in the eight-core run, and about 450 s of processor time in earlier runs, so two cores should need about 72 minutes, but the run was not repeated. On eight cores the final commit passed in 24.5 minutes. |
