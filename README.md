@@ -365,7 +365,7 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_im_buf | 1.0 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
 | flo_im_disp | 1.0 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
 | flo_cm | 1.0 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
-| flo_om | current | 684,074 | 379.0 / 713.3 | 28.0 / 13.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
+| flo_om | 1.0 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | 1.0 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | 1.0 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
 | flo_fence | 1.0 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
@@ -373,9 +373,9 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_regs | 1.0 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
 The RTL column names the design laid out. "1.0" is the RTL of this release.
-flo_ingress, flo_im_buf, flo_cm and flo_stats were laid out again on it, after
-the module number of the first three became an input port and flo_stats
-changed its ECC counting. flo_cm gave the same figures as before, because its
+flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
+it, after the module numbers of the first four became input ports and
+flo_stats changed its ECC counting. flo_cm gave the same figures as before, because its
 input stages take their number from a constant inside the unit. Antenna
 counts were 0 in every row. flo_egress and flo_regs were laid out before the
 second design repair pass, and the other rows with it.
@@ -396,8 +396,9 @@ otherwise idle.
 
 On the RTL of 1.0, with two layouts and the full-size synthesis sharing
 eight cores, flo_cm took 36 minutes with its proof and 4.0 GB at most,
-flo_im_buf 21 minutes with its two proof jobs and 3.3 GB, flo_ingress 8.3
-minutes and 1.3 GB, and flo_stats 7.6 minutes and 1.4 GB. An earlier flo_cm
+flo_im_buf 21 minutes with its two proof jobs and 3.3 GB, flo_om 18
+minutes and 3.5 GB, flo_ingress 8.3 minutes and 1.3 GB, and flo_stats 7.6
+minutes and 1.4 GB. An earlier flo_cm
 run that was killed for memory in detailed routing ran beside a full-size
 simulation.
 
