@@ -263,7 +263,7 @@ IM to CM credits           flo_im_disp   smtbmc both      k-induction, 1  pass  
 one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass                    805 s
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 CM bank groups 0, 1, 3     flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
-IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  out of memory, bounded  over 2.5 GB
+IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  undecided, bounded 15   over 1,800 s
 fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    197 s
 fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     130 s
 =========================  ============  ===============  ==============  ======================  ===========
@@ -287,9 +287,9 @@ about 43 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
 fence 197 and 130 s). The CM bank's and the IM store's inductions do not
 pass and are listed in ``dv/formal/known_issues.txt``. The CM bank's address
 group and the four groups of the IM store run to their limit of 30 minutes
-each, unless the IM store runs out of memory first, and the time of
-``induct/im_disp_reach`` was not recorded (limit 20 minutes), so the target
-can take up to about four hours.
+each (the IM store with about 6 GB), and ``induct/im_disp_reach`` reached
+its covers in 281 s on the RTL of 1.0, so the target can take up to about
+three and a half hours.
 
 The OM bank's four jobs took 232, 638, 403 and 189 s, one after the other with
 bitwuzla and yices side by side, and bitwuzla answered first in each. Each job
@@ -316,9 +316,12 @@ by side, as in its ``.sby`` file, the job was stopped at 2.56 GB 57 s after
 its solvers started. With bitwuzla alone the base case passed in groups 0
 and 1 (57 and 60 s), and the induction step was stopped at 2.88 and 3.0 GB
 after about two minutes. The induction step of group 0 alone with yices,
-without unrolling the memories, was stopped at 2.55 GB after 42 s. The IM
-store therefore stays bounded at 15 cycles, and its induction needs a
-machine with more memory free.
+without unrolling the memories, was stopped at 2.55 GB after 42 s. Run
+again with the memory it needs, both engines side by side, group 0 passed its
+base case with yices and its induction step was undecided at the 30-minute
+limit of the job, with about 6 GB in all. Group 1 was stopped undecided
+after 11 minutes of its induction step, and groups 2 and 3 were not run. The
+IM store therefore stays bounded at 15 cycles.
 
 The IM store bound of 15 cycles covers up to seven enqueues and the dequeues
 between them, far from the 138 writes that address reuse needs. The OM bound
@@ -658,8 +661,8 @@ prove a repaired one beyond 18 to 60 cycles.
 
 The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
 their shadow invariants are checked by their twins in the top-level tests.
-Three of the CM bank's four induction groups pass, and the IM store's
-induction needs more memory than one proof may take here. Both inductions
+Three of the CM bank's four induction groups pass, and the induction step
+of the IM store's first group was undecided at 30 minutes. Both inductions
 are listed as known issues of ``make formal-induct``.
 
 The fence is proved to resynchronize only a drained module under the
