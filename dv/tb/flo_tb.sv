@@ -153,6 +153,7 @@ module flo_tb #(
   int window_low;
   int window_high;
   int warm_plusarg = -1;
+  real load_plusarg = -1.0;
   int fill_every;
   longint window_fabric[2];
   longint window_upstream[2];
@@ -470,6 +471,11 @@ module flo_tb #(
     return warm_plusarg >= 0 ? warm_plusarg : fallback;
   endfunction
 
+  // background load of the event tests
+  function automatic real load_or(real fallback);
+    return load_plusarg >= 0.0 ? load_plusarg : fallback;
+  endfunction
+
   // unicast cells and multicast copies offered in the window, the unit of the fabric's own count
   function automatic longint offered_in_window();
     longint total = count(COUNT_OFFERED, 0);
@@ -755,7 +761,7 @@ module flo_tb #(
         KIND_HDR_MC
     };
     int injected = 0;
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
     clear_errors();
     foreach (kinds[i]) begin
@@ -780,7 +786,7 @@ module flo_tb #(
 
   task automatic test_framing_errors();
     kind_e kinds[$] = '{KIND_FRAME_LONE, KIND_FRAME_NOLAST, KIND_FRAME_HDR, KIND_FRAME_LONE};
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
     clear_errors();
     foreach (kinds[i]) begin
@@ -818,7 +824,7 @@ module flo_tb #(
   task automatic test_reset_traffic();
     logic [31:0] raw;
     flo_model_set_gaps(0.05);
-    flo_model_add_bernoulli(-1, 0.9, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.9), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(cycles / 2 + rng.below(16));
     apply_reset(1 + rng.below(4));
     wait_cycles(cycles / 2);
@@ -834,7 +840,7 @@ module flo_tb #(
   task automatic test_reset_midcell();
     int ports_midcell;
     flo_model_set_gaps(0.3);
-    flo_model_add_bernoulli(-1, 0.8, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.8), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     // reset in the very next cycle, so the ports counted here are still in mid-cell
     do @(posedge clk); while (flo_model_midcell_ports() < (PORTS > 4 ? 4 : 1));
@@ -866,7 +872,7 @@ module flo_tb #(
       logic [31:0] data;
       logic slverr;
       int port = rng.below(PORTS);
-      flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      flo_model_add_bernoulli(-1, load_or(0.5), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
       wait_cycles(100 + rng.below(50));
       @(posedge clk);
       rst_request = 1'b1;
@@ -894,7 +900,7 @@ module flo_tb #(
   endtask
 
   task automatic test_backpressure();
-    flo_model_add_bernoulli(-1, 0.7, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.7), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     tm.ready_random(50);
     wait_cycles(cycles / 2);
     tm.ready_stalls(200, 1000);
@@ -946,7 +952,7 @@ module flo_tb #(
   endtask
 
   task automatic test_random_start();
-    flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.5), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(cycles);
     $display("RESULT random_start delivered=%0d", count(COUNT_DELIVERED_TOTAL, 0));
     drain();
@@ -1135,7 +1141,7 @@ module flo_tb #(
     groups = '{0, GROUPS - 1, 9 + rng.below(GROUPS - 10), 1};
     maps   = '{all_ports(), random_members(2), 64'h1 << rng.below(PORTS), random_members(1)};
     foreach (groups[i]) group_set(groups[i], maps[i]);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     foreach (groups[i])
       for (int k = 0; k < 2; k++)
         flo_model_add_multicast(rng.below(PORTS), groups[i], rng.below(CLASSES), 0.05, cycle, -1);
@@ -1165,7 +1171,7 @@ module flo_tb #(
       flo_model_add_multicast(rng.below(PORTS), group, paused, 0.1, cycle, -1);
       flo_model_add_multicast(rng.below(PORTS), group, other, 0.15, cycle, -1);
     end
-    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     tm.add_pause(port, paused, cycle + warm, cycle + warm + cycles);
     set_window(cycle + warm + 600, cycle + warm + cycles);
     wait_cycles(warm + cycles);
@@ -1225,7 +1231,7 @@ module flo_tb #(
     flo_model_set_gaps(0.2);
     for (int g = 0; g < PORTS; g++)
       flo_model_add_multicast(g, group, rng.below(CLASSES), 1.5 / PORTS, cycle, -1);
-    flo_model_add_bernoulli(-1, 0.1, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.1), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     stop = cycle + cycles;
     while (cycle < stop) begin
       wait_cycles(10 + rng.below(40));
@@ -1301,7 +1307,7 @@ module flo_tb #(
     int waited;
     logic [31:0] status;
     for (int g = 0; g < PORTS; g += 2) flo_model_add_flow(g, port, cls, 0.5, cycle, cycle + 400);
-    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     tm.add_pause(port, cls, cycle, cycle + 100000);
     wait_cycles(400);
     $display("fence_pause: %0d cells owed to port %0d class %0d", count(
@@ -1365,7 +1371,7 @@ module flo_tb #(
       while (owed() != 0) @(posedge clk);
     end
 
-    flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.5), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     for (int i = 0; i < 8; i++) begin
       int center = rng.below(CENTERS);
       int second = (center + 1 + rng.below(CENTERS - 1)) % CENTERS;
@@ -1405,7 +1411,7 @@ module flo_tb #(
     expect_int(INT_FLUSH_DONE, "flush of an empty port");
     flush_request(idle, 0);
 
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     for (int i = 0; i < 3; i++)
       flo_model_add_flow((port + 1 + i) % PORTS, port, rng.below(CLASSES), 0.5, cycle, -1);
     wait_cycles(250);
@@ -1450,7 +1456,7 @@ module flo_tb #(
     int port = rng.below(PORTS);
     int cls = CLASSES - 1;
     longint sent_before;
-    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     for (int i = 0; i < 2; i++)
       flo_model_add_flow((port + 1 + i) % PORTS, port, cls, 0.5, cycle, -1);
     flo_model_add_flow((port + 3) % PORTS, port, 0, 0.3, cycle, -1);
@@ -1490,7 +1496,7 @@ module flo_tb #(
     for (int variant = first; variant < 2; variant++) begin
       logic [63:0] empty;
       int start;
-      flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
       for (int i = 0; i < 2; i++)
       flo_model_add_flow((port + 1 + i) % PORTS, port, rng.below(CLASSES), 0.5, cycle, -1);
       wait_cycles(200);
@@ -1987,6 +1993,7 @@ module flo_tb #(
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 2000;
     void'($value$plusargs("warm=%d", warm_plusarg));
+    void'($value$plusargs("load=%f", load_plusarg));
     void'($value$plusargs("fill=%d", fill_every));
     cycle_limit = 8 * (cycles + (warm_plusarg > 0 ? warm_plusarg : 0)) + 100000;
     lag = UPSTREAM_LAG;

@@ -244,7 +244,7 @@
     flo_ecc_init(CLASSES);
     pick_ports(rounds, sources, destinations);
     if (where == "mc") group_set(group, map);
-    flo_model_add_bernoulli(-1, 0.4, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.4), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     for (int round = 0; round < rounds; round++) begin
       bit auto_fence = round[0];
@@ -337,7 +337,7 @@
     int center = rng.below(CENTERS);
     int second = rng.below(CENTERS);
     pick_ports(2, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.5), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     lost_return_cycle(NET_CM_IM, center, 1'b1, "lost CM-to-IM return, AUTO_FENCE 1");
     wait_cycles(cycles / 2);
@@ -354,7 +354,7 @@
     int classes[$] = '{rng.below(CLASSES), rng.below(CLASSES)};
     int offsets[4] = '{0, 6, 20, 60};
     pick_ports(2, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.6, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.6), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     foreach (offsets[i]) begin
       int center = rng.below(CENTERS);
@@ -421,7 +421,7 @@
     int destinations[$];
     int classes[$] = '{rng.below(CLASSES), rng.below(CLASSES)};
     pick_ports(2, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.6, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.6), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     for (int network = 0; network < 2; network++) begin
       int center = rng.below(CENTERS);
@@ -461,7 +461,7 @@
     string what;
     for (int g = 0; g < PORTS; g += 2)
       if (g != port) flo_model_add_flow(g, port, cls, 0.5, cycle, cycle + 400);
-    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 2, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 2, 1.0, cycle, -1);
     tm.add_pause(port, cls, cycle, cycle + 100000);
     wait_cycles(500);
     for (int k = 1; k < CENTERS; k++)
@@ -487,7 +487,7 @@
              center, port, cls, waited);
     apb_write(REG_FENCE_REQ, 32'h0);
     apb_write(REG_FENCE_AUTO, 32'h1 << center);
-    flo_model_add_bernoulli(-1, 0.4, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.4), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     expect_fence_regs(32'h0, 32'h0, 32'h0, 32'h0, {what, ", back in service"});
     expect_carries(center, what);
     sources.push_back((port + 1) % PORTS);
@@ -508,7 +508,7 @@
     string what = $sformatf("lost %s return of center module %0d, the last in service",
                             net_names[network], center);
     pick_ports(2, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(300);
     apb_write(REG_FENCE_REQ, others);
     for (int k = 0; k < CENTERS; k++) if (k != center) wait_fenced(k, waited);
@@ -647,7 +647,7 @@
     expect_fence_regs(32'h0, 32'h0, 32'h0, 32'h0, "a later read after the return");
     expect_carries(center, "after the repair");
     flo_model_clear_traffic();
-    flo_model_add_bernoulli(-1, 0.4, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.4), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     contain_finish(sources, destinations, classes, "fence_first_cycle", 1'b0);
   endtask
 

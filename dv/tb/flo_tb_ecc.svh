@@ -323,7 +323,7 @@
     int cases = 0;
     flo_ecc_init(CLASSES);
     pick_ports(8, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
     clear_errors();
     for (int stage = 0; stage < 3; stage++) begin
@@ -367,7 +367,7 @@
     int first_cls;
     flo_ecc_init(CLASSES);
     pick_ports(7, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
     clear_errors();
     for (int stage = 0; stage < 3; stage++) begin
@@ -433,7 +433,7 @@
       end
     end while (modules_hit < 2);
     group_set(group, map);
-    flo_model_add_bernoulli(-1, 0.2, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.2), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
 
     // single errors first: every copy arrives intact, one count per copy and stage
@@ -611,7 +611,7 @@
     int destinations[$];
     flo_ecc_init(CLASSES);
     pick_ports(6, sources, destinations);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
     clear_errors();
     for (int i = 0; i < 6; i++) begin
@@ -738,7 +738,7 @@
     logic [31:0] others = ((32'h1 << CENTERS) - 1) & ~(32'h1 << center);
     int waited;
     flo_ecc_init(CLASSES);
-    flo_model_add_bernoulli(-1, 0.3, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+    flo_model_add_bernoulli(-1, load_or(0.3), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
     wait_cycles(200);
 
     for (int auto_fence = 1; auto_fence >= 0; auto_fence--) begin

@@ -18,7 +18,7 @@
     wait_cycles(8);
     expect_quiet("after the first reset");
     for (int i = 0; i < 2; i++) begin
-      flo_model_add_bernoulli(-1, 0.5, 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
+      flo_model_add_bernoulli(-1, load_or(0.5), 0.0, 0, CLASSES - 1, 1.0, cycle, -1);
       wait_cycles(cycles);
       flo_model_stop();
       flo_model_clear_traffic();
