@@ -12,9 +12,9 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
 ```
                  +-------------+   +------------+        +----------+        +----------+   +------------+
  s_axis[g] ----> | flo_ingress |-->| flo_im_buf |==link==>|  flo_cm  |==link==>|  flo_om  |-->| flo_egress |--> m_axis[d]
- avail_*   <-----|  (r)        |   |  (r)       |        |  (m)     |        |  (r)     |   |  (r)       |<-- pause
+                 |  (r)        |   |  (r)       |        |  (m)     |        |  (r)     |   |  (r)       |<-- pause
                  +-------------+   +------------+        +----------+        +----------+   +------------+
-                                      ^      |              |    ^                |
+ avail_*   <-----------------------+  ^      |              |    ^                |
                                   gnt |      | enq   returns|    | returns        |
                                    +--------------+   +------------+   +------------+
                                    | flo_im_disp  |<--| flo_credit |   | flo_credit |
@@ -63,7 +63,7 @@ targets:
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` on the top level at C(4,4,4) with two classes and on every unit alone at C(8,8,8), and slang on the top level at C(8,8,8) and C(4,4,4) |
-| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, two of them at C(8,8,8), which run first and one at a time, then the others longest first |
+| `make test` | unit tests (`dv/unit/tests.txt`) and top-level tests (`dv/tests/tests.txt`, `ci` list) in the simulator, one of them at C(8,8,8), which runs first, then the others longest first |
 | `make elab` | synthesis's reader on the whole design at C(8,8,8) and C(4,4,4): no latch, loop, undriven or multiply driven net |
 | `make coverage` | line and branch coverage of selected top-level tests in Verilator at C(2,2,2) and C(2,4,2) with two classes, merged (`dv/tests/README.rst`) |
 | `make formal` | SymbiYosys proofs at C(2,2,2) with two classes (`doc/formal.rst`) |
@@ -177,10 +177,10 @@ minutes (`dv/tests/README.rst`).
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
 | unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (6,000 cycles measured after 35,000 cycles of warm-up at w = 0 and 0.25 and 19,000 above) | 0.9723, 0.9634, 0.9691, 0.9678, and 0.9611 at w = 1 with the slowest flow at 0.9547 of line rate (seeds 10 to 14) | 0.92, flow 0.99 at w = 1 | `make test-long` (`unbalanced.*.c444`), w = 1 listed below |
 | unbalanced traffic, C(4,4,4), two classes, w = 0.5, steady-state window | 0.9269 (seed 343) | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
-| unbalanced traffic, w = 1, C(4,8,4), 2,000 cycles | 0.981, slowest flow 0.972, with the window of the time; C(4,5,4) not run on the shipped RTL | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
-| unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
+| unbalanced traffic, w = 1, C(4,8,4) and C(4,5,4), 6,000 cycles after 19,000, four seeds each, on bed3cc3 | throughput 0.9822 to 0.9828 and 0.9646 to 0.9664, slowest flow 0.9773 and 0.9560 on the worst seed | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
+| unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time, on commit 953f0ec | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
 | line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
-| DWRR byte shares | within 0.3% of the quantum shares | | `make test` (`dwrr_shares`) |
+| DWRR byte shares | within 0.3% of the quantum shares | within 5% | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
 | fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
@@ -197,7 +197,7 @@ minutes (`dv/tests/README.rst`).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.2% of branches (716 of 760), 32 of 32 cover points, 746 s beside the other targets on six cores, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 5 of them bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound, URGENT_SLOTS + 3 eligible slots, C(2,2,2), URGENT_SLOTS at 1 | fails on the shipped RTL (known issues, design review F7): a free class-0 queue is granted from its fifth eligible slot in an 18-cycle trace (31 s), a pinned one in a 20-cycle trace (49 s); with four more slots allowed, 26 and 28 cycles | | `make formal` (`im_disp_free`, `im_disp_pinned`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
 | fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
@@ -205,7 +205,7 @@ minutes (`dv/tests/README.rst`).
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline as built, two classes and the class-0 retry | the class-0 bound fails after 248,565 states, 48 s, 35 MB, reproduced by `im_disp.model` (known issue); without the bound, no error in 968,925 states, 1,090 s on a shared core (about 570 s of processor time), 79 MB | | `make model` (`disp_pipeline.m`) |
+| dispatcher read-ahead pipeline as built, two classes and the class-0 retry | the class-0 bound fails after 248,565 states, 48 s, 35 MB, reproduced by `im_disp.model` (listed in `dv/murphi/known_issues.txt`); without the bound, no error in 968,925 states, 1,090 s on a shared core (about 570 s of processor time), 79 MB | | `make model` (`disp_pipeline.m`) |
 
 ### Synthesis
 
@@ -321,7 +321,8 @@ At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
 
 Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2"`.
 The top level's cells count each unit instance once, and the whole design
-counts the cells of every instance. At both sizes the top level's worst path
+counts the cells of every instance. At these two sizes the top level's area
+leaves out the units' models, which the C(8,8,8) row includes. At both sizes the top level's worst path
 runs from `s_apb_paddr` to `s_apb_prdata`, and flo_egress's from `quantum` to
 `deq_vld`.
 
