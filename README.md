@@ -55,6 +55,37 @@ described in `dv/tests/README.rst` and the mutants in `dv/mutants/README.rst`.
 The team's own EDA tools and their commands are described in
 `tools/README.rst`.
 
+## Release 1.0
+
+Release 1.0 is the RTL of commit 1052be4, unchanged since, with the
+testbench, checks and documents of the commit that carries this section.
+`VERSION` reads 0x00010000. It contains every unit of the fabric with
+multicast, fence, flush, SECDED with the containment of uncorrectable control
+words and lost returns, statistics and registers, at every size of the
+parameter ranges above. Its acceptance runs at C(8,8,8) are not complete:
+the figures measured on it are marked "1.0" in the tables below, and the
+others ran on earlier RTL. The known issues that remain, with their figures:
+
+- At w = 1 the slowest flow runs at 0.9462 of line rate at C(8,8,8) and
+  0.9547 at C(4,4,4), against 0.99.
+- The dispatcher's class-0 bound of a free or pinned queue can be broken:
+  a cell waited 811 cycles where 148 are allowed in the unit test, while the
+  top-level class-0 lines stay at 33 cycles against 96.
+- Parked cells spread over every center module slow a flow to the same
+  output module by 39.8% (74.9% with a multicast location), and nine parked
+  locations of one input and class slow its flow by 85.7%, against 1%.
+- Flows of several input modules can share one center module's link to an
+  output module and run at 0.500 of line rate each, against 0.99.
+- The count change of `pause_flows` is 1.470% where its rate change is
+  0.471%, against 1%.
+- The rate after a fence at C(8,8,8), 0.8928 of the unfenced rate, is not a
+  steady measurement.
+- The dispatcher misses 384 MHz by 174 ps at m = 16, and the whole design at
+  C(8,8,8) is not shown to meet it.
+
+The full list is under Known issues. None is a loss, duplication or
+reordering of cells or a hang.
+
 ## Build and test
 
 `make ci` is the test command of CI (`.ci/run` calls it). It runs these
