@@ -61,8 +61,7 @@ Release 1.0 is the RTL of commit 1052be4, unchanged since, with the
 testbench, checks and documents of the commit that carries this section.
 `VERSION` reads 0x00010000. It contains every unit of the fabric with
 multicast, fence, flush, SECDED with the containment of uncorrectable control
-words and lost returns, statistics and registers, at every size of the
-parameter ranges above. Its acceptance runs at C(8,8,8) are not complete:
+words and lost returns, statistics and registers. Its acceptance runs at C(8,8,8) are not complete:
 the figures measured on it are marked "1.0" in the tables below, and the
 others ran on earlier RTL. The known issues that remain, with their figures:
 
