@@ -132,16 +132,23 @@ machine time (listed below).
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.000 and 1.000 of line rate | 0.99 | 4d87ef3, before the containment of control errors | `make test-long` (`hot_spot.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
-| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9952, unicast 1.0000, every copy once and in order | 0.97 | before the IM park cap (a) | `make test-long` (`multicast_member_pause`) |
+| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1.0 | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1.0 | `make test-long` (`fence_line_rate`), listed below |
 | 5. a line-rate flow through each fenced module in turn | 0.9918 of line rate, longest drain 21 cycles, no loss or reordering | | before the IM park cap (a) | `make test-long` (`fence_flow`) |
 | reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | before the IM park cap (a) | `make test-long` (`reset_all_ports`) |
 
-The corner cases of the requirements have C(8,8,8) lines that have not run
-(`fence_pinned.c888`, `pause_queue_cap.c888`, `reset_full.c888`,
-`pool_cap_pause.long`, `ecc_double.c888`, `reset_traffic.c888`). Their
-C(2,2,2) lines run in `make test` and pass (`dv/tests/README.rst`, Corner
-cases).
+The corner cases of the requirements at C(8,8,8), on 1.0:
+
+| Corner case and test | Result | RTL | Measured by |
+|---|---|---|---|
+| a pinned flow whose center module is fenced mid-flow, three rounds | pass: the fenced module held 6 to 8 cells of the flow at the request, drained in 21 to 27 cycles, the flow moved to another module and every cell arrived once and in order | 1.0 | `make test-long` (`fence_pinned.c888`) |
+| a paused pair whose input location is at its cap | pass: 23 of 24 forced cells dropped as expected at the cap of 7, the flow of the same input and class at 1.0000 of offered, the held cells delivered in order after the pause | 1.0 | `make test-long` (`pause_queue_cap.c888`) |
+| multicast to all 64 ports with one member paused | the row of use case 4 above | 1.0 | `make test-long` (`multicast_member_pause`) |
+| reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 1.0 | `make test-long` (`reset_full.c888`) |
+
+`pool_cap_pause.long`, `ecc_double.c888` and `reset_traffic.c888` have not run
+at full size. The C(2,2,2) lines of every corner case run in `make test` and
+pass (`dv/tests/README.rst`, Corner cases).
 
 (a) The RTL before the IM park cap, the summed CM cap and the registered CM
 caps of the dispatcher. (b) The RTL before the dispatcher's registered CM
