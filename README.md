@@ -135,7 +135,7 @@ machine time (listed below).
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1.0 | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1.0 | `make test-long` (`fence_line_rate`), listed below |
 | 5. a line-rate flow through each fenced module in turn | 0.9929 of line rate, longest drain 21 cycles, no loss or reordering | | 1.0 | `make test-long` (`fence_flow`) |
-| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | before the IM park cap (a) | `make test-long` (`reset_all_ports`) |
+| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | 1.0 | `make test-long` (`reset_all_ports`) |
 
 The corner cases of the requirements at C(8,8,8), on 1.0:
 
