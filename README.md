@@ -146,8 +146,11 @@ The corner cases of the requirements at C(8,8,8), on 1.0:
 | multicast to all 64 ports with one member paused | the row of use case 4 above | 1.0 | `make test-long` (`multicast_member_pause`) |
 | reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 1.0 | `make test-long` (`reset_full.c888`) |
 
-`pool_cap_pause.long`, `ecc_double.c888` and `reset_traffic.c888` have not run
-at full size. The C(2,2,2) lines of every corner case run in `make test` and
+A double error in a cell's second beat passed at full size on 1.0
+(`ecc_double.c888`: 16 bit flips in data words 8 to 15 in the IM, CM and OM
+banks, every double-error count and poisoned drop as expected (7 of 7), then
+7 line-rate flows at 1.0000).
+`pool_cap_pause.long` and `reset_traffic.c888` have not run at full size. The C(2,2,2) lines of every corner case run in `make test` and
 pass (`dv/tests/README.rst`, Corner cases).
 
 (a) The RTL before the IM park cap, the summed CM cap and the registered CM
@@ -484,7 +487,7 @@ reordering of cells or a hang.
 
 | Issue | Reason or figure |
 |---|---|
-| Most C(8,8,8) acceptance lines have not run on the RTL of 1.0 | On 1.0, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
+| Most C(8,8,8) acceptance lines have not run on the RTL of 1.0 | On 1.0, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), 0.9547 at C(4,4,4) (seed 14), and at 0.9560 and 0.9773 at C(4,5,4) and C(4,8,4) on the worst of four seeds, each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | The class-0 bound of a free queue can be broken | The dispatcher pipeline model finds a free class-0 queue with a cell and credit ungranted for more than `URGENT_SLOTS` + 3 eligible slots: dropped offers neither count toward the urgent rule nor keep the wait count of the class (F7 of `doc/design_review.rst`). The unit line `im_disp.model` reproduces both cases at m = 4: a cell that arrived at cycle 64 was granted at cycle 811, and another still waited at cycle 350, against 148. A fix met both cases and left `uniform.c222` unchanged, but its review found that two free class-0 queues of a bank offered in turn are still starved and lose half the bulk grants of their links, so it was not merged. A second fix counted every dropped offer with credit, kept the count on a free grant while another free class-0 queue was eligible, kept the free pointer on the queue about to turn urgent and reused its claimed link in the next slot with no bulk cell of the bank on it. It met the two cases and a third with two such queues (137, 131 and 141 cycles, bulk grants 145 of 148 on both links) and left `uniform.c222` unchanged, but its review found the count rising on every such grant, so that with every bank of an IM sending class 0 at one cell per slot on two CMs one bank was granted 31 cells in 1,660 cycles against 341 before, and the model still breaks the bound at a pinned class-0 queue, a case that existed before either fix. It was not merged either. The top-level class-0 lines pass (`class0_free_queue` and `class0_latency.short` at 33 cycles, limit 96). |
