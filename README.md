@@ -101,7 +101,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit d1aee18 ran `.ci/run` on the eight cores of the development machine alone in 24.5 minutes (1,470 s, 9,471 s of processor time, 12.4 GB at most) and passed every target: lint, elab, coverage (94.8% of lines, 94.2% of branches, 32 of 32 cover points), formal (14 jobs pass, and the two listed class-0 bound jobs fail as listed), mutants (36 of 36 rows) and 111 test lines, of which 103 passed and the eight listed known issues failed as listed. Only documents changed after that run. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit 8dd4cae ran `.ci/run` on the eight cores of the development machine alone in 23.6 minutes (1,416 s, 10,095 s of processor time, 11.7 GiB at most) and passed every target: lint, elab, coverage (94.8% of lines, 422 of 445, 94.2% of branches, 718 of 762, 32 of 32 cover points), formal (14 jobs pass, and the two listed class-0 bound jobs fail as listed), mutants (36 of 36 rows) and 116 test lines, of which 106 passed and the ten listed known issues failed as listed. Only documents changed after that run. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
@@ -236,7 +236,7 @@ minutes (`dv/tests/README.rst`).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.7% of lines (408 of 431), 94.2% of branches (716 of 760), 32 of 32 cover points, 746 s beside the other targets on six cores, every checker bound | 90% | `make coverage` in a fresh clone |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.8% of lines (422 of 445), 94.2% of branches (718 of 762), 32 of 32 cover points, 1,412 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
 | formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound, URGENT_SLOTS + 3 eligible slots, C(2,2,2), URGENT_SLOTS at 1 | fails on the shipped RTL (known issues, design review F7): a free class-0 queue is granted from its fifth eligible slot in an 18-cycle trace (31 s), a pinned one in a 20-cycle trace (49 s); with four more slots allowed, 26 and 28 cycles | | `make formal` (`im_disp_free`, `im_disp_pinned`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
@@ -504,7 +504,7 @@ reordering of cells or a hang.
 | Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1.0 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
-| CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows took 1,465 s of wall time beside the other targets in the eight-core run, and about 450 s of processor time in earlier runs, so two cores should need about 72 minutes, but the run was not repeated. On eight cores the final commit passed in 24.5 minutes. |
+| CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound broken | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound of URGENT_SLOTS + 3 eligible slots fails for free and pinned queues (`im_disp_free`, `im_disp_pinned`, known issues), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
