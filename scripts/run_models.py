@@ -9,6 +9,8 @@ import subprocess
 import sys
 import time
 
+import run_tests
+
 LIMIT_S = 600
 MEMORY = 3 << 30
 
@@ -51,18 +53,6 @@ def check(model, build):
     return name, ok, detail
 
 
-def read_known(path):
-    known = {}
-    if path:
-        with open(path) as handle:
-            for raw in handle:
-                line = raw.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
-
-
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("models", nargs="+")
@@ -70,20 +60,15 @@ def main():
     parser.add_argument("--known", help="models that fail as listed, one per line with its reason")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
-    known = read_known(args.known)
+    if args.known and not os.path.exists(args.known):
+        sys.exit(f"no known-issue list {args.known}")
+    known = run_tests.read_known(args.known)
     passed, failed, known_failed = [], [], []
     for model in args.models:
         name, ok, detail = check(model, args.build)
         status = "pass" if ok else ("known" if name in known else "FAIL")
         print(f"{status:5} {name}: {detail}", flush=True)
-        if ok:
-            passed.append(name)
-            if name in known:
-                print(f"      {name} is listed as a known issue but passed")
-        elif name in known:
-            known_failed.append(name)
-        else:
-            failed.append(name)
+        run_tests.tally(name, ok, known, passed, failed, known_failed)
     if known_failed:
         print(f"known issues failing as listed: {' '.join(sorted(known_failed))}")
     print(f"{len(passed)} passed, {len(failed)} failed")

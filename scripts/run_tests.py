@@ -110,6 +110,17 @@ def read_known(path):
     return known
 
 
+def tally(name, ok, known, passed, failed, known_failed):
+    if ok:
+        passed.append(name)
+        if name in known:
+            print(f"      {name} is listed as a known issue but passed")
+    elif name in known:
+        known_failed.append(name)
+    else:
+        failed.append(name)
+
+
 def read_times(path):
     times = {}
     if path and os.path.exists(path):
@@ -238,14 +249,8 @@ def main():
         print(f"{status:5} {name} ({usage})" + ("" if ok else f": {reason}"), flush=True)
         for line in results:
             print(f"      {line}")
-        if ok:
-            passed.append(name)
-            if name in known:
-                print(f"      {name} is listed as a known issue but passed")
-        elif name in known:
-            known_failed.append(name)
-        else:
-            failed.append(name)
+        tally(name, ok, known, passed, failed, known_failed)
+        if not ok and name not in known:
             print(f"      log: {log}")
 
     # lines missing from the times file start first
