@@ -476,6 +476,14 @@ module flo_tb #(
     return load_plusarg >= 0.0 ? load_plusarg : fallback;
   endfunction
 
+  // a model cell of one flow by its first three words; dst below 0 takes any destination
+  function automatic bit cell_of_flow(logic [63:0] header, logic [63:0] word1, logic [63:0] word2,
+                                      int src, int dst, int cls, bit multicast);
+    return word1[63:52] == 12'hF10 && header[HDR_MC_BIT] == multicast &&
+        int'(word2[23:16]) == src && (dst < 0 || int'(word2[15:8]) == dst) &&
+        int'(word2[7:0]) == cls;
+  endfunction
+
   // unicast cells and multicast copies offered in the window, the unit of the fabric's own count
   function automatic longint offered_in_window();
     longint total = count(COUNT_OFFERED, 0);

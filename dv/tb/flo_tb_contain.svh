@@ -147,10 +147,8 @@
   int mc_hit_link;
 
   function automatic bit mc_match(logic [3*CODE_BITS-1:0] words);
-    logic [63:0] word1 = words[CODE_BITS+:64];
-    logic [63:0] word2 = words[2*CODE_BITS+:64];
-    return word1[63:52] == 12'hF10 && int'(word2[23:16]) == mc_arm_src &&
-        int'(word2[7:0]) == mc_arm_cls && words[10];
+    return cell_of_flow(words[63:0], words[CODE_BITS+:64], words[2*CODE_BITS+:64], mc_arm_src, -1,
+                        mc_arm_cls, 1'b1);
   endfunction
 
   always @(negedge clk) begin

@@ -31,9 +31,7 @@
   int watch_last_accept = -1;
 
   function automatic bit watch_words(logic [63:0] header, logic [63:0] word1, logic [63:0] word2);
-    return watch_src >= 0 && word1[63:52] == 12'hF10 && !header[10] &&
-        int'(word2[23:16]) == watch_src && int'(word2[15:8]) == watch_dst &&
-        int'(word2[7:0]) == watch_cls;
+    return watch_src >= 0 && cell_of_flow(header, word1, word2, watch_src, watch_dst, watch_cls, 1'b0);
   endfunction
 
   function automatic bit watch_link(logic [3*CODE_BITS-1:0] words);

@@ -487,10 +487,8 @@
   logic [CENTERS*MODULES*CTL_CODE_BITS-1:0] ctl_cm_out_value;
 
   function automatic bit ctl_match(logic [3*CODE_BITS-1:0] words);
-    logic [63:0] word1 = words[CODE_BITS+:64];
-    logic [63:0] word2 = words[2*CODE_BITS+:64];
-    return word1[63:52] == 12'hF10 && int'(word2[23:16]) == ctl_arm_src &&
-        int'(word2[15:8]) == ctl_arm_dst && int'(word2[7:0]) == ctl_arm_cls && !words[10];
+    return cell_of_flow(words[63:0], words[CODE_BITS+:64], words[2*CODE_BITS+:64], ctl_arm_src,
+                        ctl_arm_dst, ctl_arm_cls, 1'b0);
   endfunction
 
   function automatic void ctl_hit(int stage, int center, logic [3*CODE_BITS-1:0] words);
