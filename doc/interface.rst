@@ -785,6 +785,42 @@ issued. Its output to destination b holds one entry per (source, entry), so
 IM b sees ``CENTERS * MODULES`` entries, index ``j*MODULES + o``, and CM j
 sees ``MODULES * MOD_PORTS`` entries, index ``o*MOD_PORTS + a``.
 
+Link backlog levels
+~~~~~~~~~~~~~~~~~~~
+
+Every center module j reports to every input module, for each output module
+o and class p, a level of the backlog on its link toward o. The backlog
+counts the cells of class p and of every class above it (a lower class
+number) that wait in the banks of j for o while their OM location has
+credit, so they wait only for the link. Cells held by OM credit (a paused or
+congested port) are not counted.
+
+==============  =====  ==============================================================
+Level           Value  Meaning
+==============  =====  ==============================================================
+``LEVEL_IDLE``  0      no such cell
+``LEVEL_LOW``   1      a backlog below one IM-CM-IM credit loop
+``LEVEL_HIGH``  2      a backlog of one loop or more
+``LEVEL_MAX``   3      a lane received with an uncorrectable error
+==============  =====  ==============================================================
+
+All levels of one center module travel on one coded lane. The data word
+holds the level of (o, p) at bits ``[(o*CLASSES + p)*LEVEL_W +: LEVEL_W]``
+(``LANE_DATA_LEVEL_W`` bits, 64 at the default size), and the 8 check bits of
+the (72,64) code of ``flo_secded_enc`` stand above it (``LANE_LEVEL_W``
+bits). Center module j drives its lane from a register every cycle, and every
+input module receives it ``LEVEL_LAT`` (2) cycles later, with no request. A
+single-bit error is corrected. A lane with an uncorrectable error reads as
+``LEVEL_MAX`` for every (o, p) in that cycle and is neither counted nor
+blamed on j. Levels are advisory: they change where a free queue is placed
+and when a pinned queue moves, never a credit count, a pin or the order of a
+queue. The testbench can flip bits of a lane at ``im_level_lane`` of
+``flo_top`` (IM b, entry j, ``LANE_LEVEL_W`` bits per entry).
+
+The dispatcher of each input module takes the lanes of every center module
+on ``s_level_lane`` (entry j) and pulses ``m_move`` for one cycle when one of
+its pinned queues starts a move.
+
 Ingress to IM buffer
 ~~~~~~~~~~~~~~~~~~~~
 

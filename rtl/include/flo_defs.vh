@@ -80,6 +80,16 @@ localparam LANE_CI_W = LANE_DATA_CI_W + CHECK_BITS;
 localparam LANE_OC_W = LANE_DATA_OC_W + CHECK_BITS;
 localparam LANE_DROP_W = LANE_DATA_DROP_W + CHECK_BITS;
 
+// link backlog level of a CM toward one (OM, class), all OMs and classes of
+// one CM in one coded lane, sent every cycle to every IM
+localparam LEVEL_W = 2;
+localparam LEVEL_IDLE = 2'd0;
+localparam LEVEL_LOW = 2'd1;
+localparam LEVEL_HIGH = 2'd2;
+localparam LEVEL_MAX = 2'd3;
+localparam LANE_DATA_LEVEL_W = MODULES * CLASSES * LEVEL_W;
+localparam LANE_LEVEL_W = LANE_DATA_LEVEL_W + CHECK_BITS;
+
 // bank sizes per stage
 localparam IM_CLASS_SHARE = 64;
 localparam CM_CLASS_SHARE = 9;
@@ -113,6 +123,7 @@ localparam AVAIL_LAG = 3;
 
 // fixed latencies in cycles
 localparam RET_LAT = 2;
+localparam LEVEL_LAT = 2;
 localparam PAUSE_LAG = 4;
 localparam PAUSE_SLACK = 2;
 
