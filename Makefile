@@ -65,10 +65,14 @@ lint-top:
 	$(SLOT) slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top
 	$(SLOT) slang --quiet -I$(INCDIR) -f $(TOP_LIST) --top flo_top -GMOD_PORTS=4 -GCENTERS=4 -GMODULES=4 -GCLASSES=2
 
-# test: unit and top-level lists, ci selection
+# test: unit and top-level lists, ci selection; TEST_LISTS and TEST_SELECT
+# run other lists, for example a list of one line
+TEST_LISTS ?= dv/unit/tests.txt dv/tests/tests.txt
+TEST_SELECT ?= ci
+
 test:
-	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --select ci \
-	    --known dv/tests/known_issues.txt --times dv/tests/times.txt dv/unit/tests.txt dv/tests/tests.txt
+	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test --jobs $(JOBS) --select $(TEST_SELECT) \
+	    --known dv/tests/known_issues.txt --times dv/tests/times.txt $(TEST_LISTS)
 
 test-long:
 	$(PYTHON) scripts/run_tests.py --build $(BUILD)/test-long --jobs $(JOBS) --select long \
