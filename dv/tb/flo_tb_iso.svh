@@ -551,6 +551,82 @@
     drain();
   endtask
 
+  // every input sends one flow to its own output, at load 0.95 and spread over the classes
+  localparam logic [15:0] REG_MOVE_COUNT = 16'h0220;
+
+  task automatic read_move_count(output logic [31:0] value, output bit ok, input string what);
+    logic slverr;
+    apb_access(1'b0, REG_MOVE_COUNT, 32'h0, 4'h0, value, slverr);
+    ok = slverr === 1'b0 && !$isunknown(value);
+    check(ok, $sformatf("MOVE_COUNT answered pslverr or an unknown value at the %s of the window", what));
+  endtask
+
+  // a shift sends input a of input module b to port a of output module (a + b + 1) mod r, so
+  // every output module takes one flow from each of n input modules
+  task automatic test_permutation(input string kind);
+    real load = load_or(0.95);
+    int warm = warm_or(2000);
+    int low;
+    int destinations[PORTS];
+    int classes[PORTS];
+    logic [31:0] moves[2];
+    bit moves_read[2];
+    string moves_text = "unread";
+    real worst = 2.0;
+    int worst_src = 0;
+    real ratio;
+
+    for (int g = 0; g < PORTS; g++) begin
+      destinations[g] = ((g / MOD_PORTS + g % MOD_PORTS + 1) % MODULES) * MOD_PORTS + g % MOD_PORTS;
+      classes[g] = g % CLASSES;
+    end
+    if (kind == "random")
+      for (int g = PORTS - 1; g > 0; g--) begin
+        int other = rng.below(g + 1);
+        int swap = destinations[g];
+        destinations[g] = destinations[other];
+        destinations[other] = swap;
+      end
+    for (int g = 0; g < PORTS; g++) begin
+      flo_model_add_flow(g, destinations[g], classes[g], load, cycle, -1);
+      $display("permutation: flow %0d to %0d class %0d", g, destinations[g], classes[g]);
+    end
+
+    low = cycle + warm;
+    set_window(low, low + cycles);
+    wait_cycles(low - cycle);
+    read_move_count(moves[0], moves_read[0], "start");
+    wait_cycles(low + cycles - cycle);
+    read_move_count(moves[1], moves_read[1], "end");
+
+    for (int g = 0; g < PORTS; g++) begin
+      longint offered = count(COUNT_OFFERED_PAIR, destinations[g] * CLASSES + classes[g]);
+      longint sent = count(COUNT_FLOW_DELIVERED, (g * PORTS + destinations[g]) * CLASSES + classes[g]);
+      real rate = offered > 0 ? real'(sent) / real'(offered) : 0.0;
+      if (rate < worst) begin
+        worst = rate;
+        worst_src = g;
+      end
+    end
+    ratio = real'(count(COUNT_DELIVERED, 0)) / real'(count(COUNT_OFFERED, 0));
+    if (moves_read[0] && moves_read[1])
+      moves_text = $sformatf("%.2f", 1000.0 * real'(moves[1] - moves[0]) / real'(line_slots(cycles)));
+    $display(
+        "RESULT permutation kind=%s load=%.2f size=C(%0d,%0d,%0d) worst_flow=%0d>%0d.%0d ratio=%.4f throughput=%.4f moves_per_1000_slots=%s limit=0.99",
+        kind, load, MOD_PORTS, CENTERS, MODULES, worst_src, destinations[worst_src],
+        classes[worst_src], worst, ratio, moves_text);
+    print_shares();
+    report_steady($sformatf("permutation %s", kind));
+    check(worst >= 0.99, $sformatf(
+          "the flow from port %0d to port %0d class %0d delivered %.4f of its offered load",
+          worst_src,
+          destinations[worst_src],
+          classes[worst_src],
+          worst
+          ));
+    drain();
+  endtask
+
   task automatic test_iso(input string name);
     case (name)
       "pause_parked": test_pause_parked();
@@ -561,6 +637,7 @@
       "om_fan_in": test_om_fan_in();
       "class0_free_queue": test_class0_free_queue();
       "multicast_rate": test_multicast_rate();
+      "permutation": test_permutation($test$plusargs("random") ? "random" : "shift");
       default: check(0, {"unknown test ", name});
     endcase
   endtask
