@@ -2033,7 +2033,7 @@ module flo_tb #(
           "lost_return_unfence", "lost_return_draining", "lost_return_pause", "lost_return_last",
           "fence_first_cycle":
       test_contain_run(test_name);
-      "fence_pinned", "pause_queue_cap", "reset_full": test_corner(test_name);
+      "fence_pinned", "pause_queue_cap", "reset_full", "summed_cap_row": test_corner(test_name);
 `endif
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();

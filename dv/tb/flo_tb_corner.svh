@@ -396,11 +396,119 @@
     drain();
   endtask
 
+  // cells of one location of input module 0 in each center module, counted on the links
+  int row_port = -1;
+  int row_cls;
+  int row_resident[CENTERS];
+  int row_pool_peak;
+  int row_together_peak;
+  int row_center_of[MOD_PORTS];
+
+  function automatic int row_source(logic [3*CODE_BITS-1:0] words);
+    logic [63:0] word2 = words[2*CODE_BITS+:64];
+    if (!cell_of_flow(words[63:0], words[CODE_BITS+:64], word2, int'(word2[23:16]), row_port,
+                      row_cls, 1'b0) || int'(word2[23:16]) >= MOD_PORTS)
+      return -1;
+    return int'(word2[23:16]);
+  endfunction
+
+  always @(posedge clk) begin
+    int entering;
+    int pool;
+    if (!rst && row_port >= 0) begin
+      entering = 0;
+      pool = 0;
+      for (int k = 0; k < CENTERS; k++) begin
+        if (dut.im_link_vld[k] && dut.im_link_sop[k]) begin
+          int a;
+          a = row_source(dut.im_link_data[k*LINK_BITS+:3*CODE_BITS]);
+          if (a >= 0) begin
+            entering++;
+            row_resident[k]++;
+            if (row_center_of[a] == -1) row_center_of[a] = k;
+            else if (row_center_of[a] != k) row_center_of[a] = -2;
+          end
+        end
+      end
+      for (int k = 0; k < CENTERS; k++) begin
+        int link;
+        link = k * MODULES + row_port / MOD_PORTS;
+        if (dut.cm_out_vld[link] && dut.cm_out_sop[link] &&
+            row_source(dut.cm_out_data[link*LINK_BITS+:3*CODE_BITS]) >= 0)
+          row_resident[k]--;
+      end
+      foreach (row_resident[k]) if (row_resident[k] > 1) pool += row_resident[k] - 1;
+      if (pool > row_pool_peak) row_pool_peak = pool;
+      if (entering > row_together_peak) row_together_peak = entering;
+    end
+  end
+
+  // Every input of input module 0 feeds one paused location at line rate, so that each queue is
+  // pinned on its own center module and all of them have credit as the summed count nears
+  // CM_LOC_CAP. A line-rate flow of the same row to the next port then starts beside it.
+  task automatic test_summed_cap_row();
+    int cls = 2;
+    int feed_from = 100;
+    int feed_length = 200;
+    int settle = 200;
+    int warm = warm_or(1000);
+    int beside_from;
+    int low;
+    logic [31:0] cap;
+    string centers = "";
+    bit distinct = 1'b1;
+    real rate;
+    void'($value$plusargs("class=%d", cls));
+    if (cls >= CLASSES) cls = CLASSES - 1;
+    row_port = MOD_PORTS;
+    row_cls = cls;
+    row_pool_peak = 0;
+    row_together_peak = 0;
+    foreach (row_resident[k]) row_resident[k] = 0;
+    foreach (row_center_of[a]) row_center_of[a] = -1;
+    apb_read(REG_CM_LOC_CAP, cap);
+
+    tm.add_pause(row_port, cls, cycle, cycle + 1000000);
+    for (int a = 0; a < MOD_PORTS; a++)
+      flo_model_add_paced(a, row_port, cls, 1.0, cycle + feed_from, cycle + feed_from + feed_length);
+    beside_from = cycle + feed_from + feed_length + settle;
+    flo_model_add_paced(0, row_port + 1, cls, 1.0, beside_from, -1);
+    low = beside_from + warm;
+    set_window(low, low + cycles);
+    wait_cycles(low + cycles - cycle);
+
+    for (int a = 0; a < MOD_PORTS; a++) begin
+      centers = {centers, $sformatf(" %0d", row_center_of[a])};
+      if (row_center_of[a] < 0) distinct = 1'b0;
+      for (int b = 0; b < a; b++) if (row_center_of[b] == row_center_of[a]) distinct = 1'b0;
+    end
+    rate = real'(count(COUNT_DELIVERED_PAIR, (row_port + 1) * CLASSES + cls)) /
+        real'(line_slots(cycles));
+    $display("summed_cap_row: center module of the queue of input 0 to %0d (-2 for several):%s",
+             MOD_PORTS - 1, centers);
+    $display(
+        "RESULT summed_cap_row class=%0d paused=%0d beside=%0d rate=%.4f pool_peak=%0d cap=%0d most_entering_together=%0d limit=0.99",
+        cls, row_port, row_port + 1, rate, row_pool_peak, cap, row_together_peak);
+    report_steady("summed_cap_row");
+    check(distinct, $sformatf(
+          "the queues of the paused location were not each pinned on their own center module (%s ), so the case was not made",
+          centers));
+    check(row_pool_peak <= int'(cap), $sformatf(
+          "the paused location held %0d pool cells in the center modules, CM_LOC_CAP is %0d",
+          row_pool_peak, cap));
+    check(rate >= 0.99, $sformatf(
+          "the flow from port 0 to port %0d class %0d beside the paused location ran at %.4f of line rate",
+          row_port + 1, cls, rate));
+    row_port = -1;
+    drain();
+  endtask
+
   task automatic test_corner(input string name);
     case (name)
       "fence_pinned": test_fence_pinned();
       "pause_queue_cap": test_pause_queue_cap();
       "reset_full": test_reset_full();
+      "summed_cap_row": test_summed_cap_row();
       default: check(0, {"unknown test ", name});
     endcase
   endtask
