@@ -1994,6 +1994,7 @@ module flo_tb #(
   `include "flo_tb_ecc.svh"
   `include "flo_tb_contain.svh"
   `include "flo_tb_corner.svh"
+  `include "flo_tb_repair.svh"
 `endif
 
   initial begin
@@ -2034,6 +2035,7 @@ module flo_tb #(
           "fence_first_cycle":
       test_contain_run(test_name);
       "fence_pinned", "pause_queue_cap", "reset_full", "summed_cap_row": test_corner(test_name);
+      "repair_loc_cap0", "repair_paused_pool": test_repair(test_name);
 `endif
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();
