@@ -4,7 +4,8 @@ module flo_tb #(
     parameter int MODULES = 8,
     parameter int CLASSES = 4,
     parameter int GROUPS = 1024,
-    parameter int UPSTREAM_LAG = 2
+    parameter int UPSTREAM_LAG = 2,
+    parameter bit LEVEL_LANES = 0
 );
   import flo_tb_pkg::*;
 
@@ -1995,6 +1996,7 @@ module flo_tb #(
   `include "flo_tb_contain.svh"
   `include "flo_tb_corner.svh"
   `include "flo_tb_repair.svh"
+  `include "flo_tb_level.svh"
 `endif
 
   initial begin
@@ -2036,6 +2038,7 @@ module flo_tb #(
       test_contain_run(test_name);
       "fence_pinned", "pause_queue_cap", "reset_full", "summed_cap_row": test_corner(test_name);
       "repair_loc_cap0", "repair_paused_pool": test_repair(test_name);
+      "level_corrupt", "level_max": test_level(test_name == "level_max");
 `endif
       "zero_load_latency": test_zero_load_latency();
       "class0_latency": test_class0_latency();
