@@ -373,13 +373,15 @@
   always @(posedge clk) begin
     if (class0_watch && !rst) begin
       for (int g = 0; g < PORTS; g++) begin
-        logic [63:0] header = s_axis_tdata[g*BEAT_BITS+:64];
+        logic [63:0] header;
+        header = s_axis_tdata[g*BEAT_BITS+:64];
         if (s_axis_tvalid[g] && s_axis_tready[g] && !s_axis_tlast[g] && !header[10] &&
             header[13:12] == 2'd0)
           class0_accepted[s_axis_tdata[g*BEAT_BITS+64+:64]] = cycle;
       end
       for (int d = 0; d < PORTS; d++) begin
-        longint key = m_axis_tdata[d*BEAT_BITS+64+:64];
+        longint key;
+        key = m_axis_tdata[d*BEAT_BITS+64+:64];
         if (m_axis_tvalid[d] && !m_axis_tlast[d] && class0_accepted.exists(key)) begin
           if (cycle - class0_accepted[key] > class0_worst) begin
             class0_worst = cycle - class0_accepted[key];
