@@ -30,7 +30,8 @@ module flo_cm (
     drop_port,
     drop_class,
     idle,
-    fatal_range
+    fatal_range,
+    m_level_lane
 );
 
   parameter MOD_PORTS = 8;
@@ -45,6 +46,8 @@ module flo_cm (
   localparam SLOT_W = $clog2(MOD_PORTS + 1);
   localparam BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam BANKS = MODULES * MODULES;
+  localparam OM_LOCS = MOD_PORTS * CLASSES;
+  localparam WAIT_W = $clog2(CM_DEPTH + 1);
 
   input wire clk;
   input wire rst;
@@ -78,6 +81,7 @@ module flo_cm (
   output wire [MODULES*CLASS_W-1:0] drop_class;
   output wire idle;
   output wire fatal_range;
+  output wire [LANE_LEVEL_W-1:0] m_level_lane;
 
   reg                                   phase_reg;
   reg                                   idle_reg;
@@ -95,6 +99,7 @@ module flo_cm (
 
   // banks, index o*MODULES+b so that one output sees a contiguous slice
   wire [                BANKS*LOCS-1:0] nonempty;
+  wire [         BANKS*LOCS*WAIT_W-1:0] wait_count;
   wire [   BANKS*CLASSES*MOD_PORTS-1:0] mc_head_map;
   wire [                BANKS*IN_W-1:0] rd_src_in;
   wire [           BANKS*MOD_PORTS-1:0] rd_map;
@@ -111,6 +116,8 @@ module flo_cm (
   wire [         MODULES*MOD_PORTS-1:0] pick_members;
   wire [         MODULES*MOD_PORTS-1:0] ret_vld;
   wire [MODULES*MOD_PORTS*RET_OC_W-1:0] ret_payload;
+  wire [           MODULES*OM_LOCS-1:0] uc_room;
+  wire [           MODULES*OM_LOCS-1:0] mc_room;
 
   always @(posedge clk) begin
     if (rst) begin
@@ -176,6 +183,7 @@ module flo_cm (
             .sel_vld    (pick_vld[dst] && (pick_bank[dst*MOD_W+:MOD_W] == src)),
             .sel_loc    (pick_loc[dst*LOC_W+:LOC_W]),
             .nonempty   (nonempty[BANK*LOCS+:LOCS]),
+            .wait_count (wait_count[BANK*LOCS*WAIT_W+:LOCS*WAIT_W]),
             .mc_head_map(mc_head_map[BANK*CLASSES*MOD_PORTS+:CLASSES*MOD_PORTS]),
             .rd_src_in  (rd_src_in[BANK*IN_W+:IN_W]),
             .rd_map     (rd_map[BANK*MOD_PORTS+:MOD_PORTS]),
@@ -206,6 +214,8 @@ module flo_cm (
           .pick_slot    (pick_slot[dst*SLOT_W+:SLOT_W]),
           .pick_class   (pick_class[dst*CLASS_W+:CLASS_W]),
           .pick_members (pick_members[dst*MOD_PORTS+:MOD_PORTS]),
+          .uc_room      (uc_room[dst*OM_LOCS+:OM_LOCS]),
+          .mc_room      (mc_room[dst*OM_LOCS+:OM_LOCS]),
           .fatal_range  (sched_range[dst])
       );
 
@@ -263,6 +273,22 @@ module flo_cm (
       );
     end
   endgenerate
+
+  // link backlog levels toward every OM
+  flo_cm_level #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_level (
+      .clk         (clk),
+      .rst         (rst),
+      .wait_count  (wait_count),
+      .mc_head_map (mc_head_map),
+      .uc_room     (uc_room),
+      .mc_room     (mc_room),
+      .m_level_lane(m_level_lane)
+  );
 
   assign drop_link   = in_drop;
   assign idle        = idle_reg;

@@ -10,6 +10,7 @@ module flo_cm_bank (
     sel_vld,
     sel_loc,
     nonempty,
+    wait_count,
     mc_head_map,
     rd_src_in,
     rd_map,
@@ -47,6 +48,7 @@ module flo_cm_bank (
   input wire sel_vld;
   input wire [LOC_W-1:0] sel_loc;
   output wire [LOCS-1:0] nonempty;
+  output wire [LOCS*COUNT_W-1:0] wait_count;
   output wire [CLASSES*MOD_PORTS-1:0] mc_head_map;
   output wire [IN_W-1:0] rd_src_in;
   output wire [MOD_PORTS-1:0] rd_map;
@@ -255,7 +257,8 @@ module flo_cm_bank (
   endgenerate
 
   assign nonempty = nonempty_reg;
-  assign rd_map   = rd_map_reg;
+  assign wait_count = wait_reg;
+  assign rd_map = rd_map_reg;
   assign overflow = wr_vld && !read_cycle && !has_free;
 
   wire unused_bits = &{free_full, free_count};

@@ -15,6 +15,8 @@ module flo_cm_sched (
     pick_slot,
     pick_class,
     pick_members,
+    uc_room,
+    mc_room,
     fatal_range
 );
 
@@ -66,6 +68,8 @@ module flo_cm_sched (
   output wire [SLOT_W-1:0] pick_slot;
   output wire [CLASS_W-1:0] pick_class;
   output wire [MOD_PORTS-1:0] pick_members;
+  output wire [OM_LOCS-1:0] uc_room;
+  output wire [OM_LOCS-1:0] mc_room;
   output wire fatal_range;
 
   // credit state of the OM banks (this CM, port k), location k*CLASSES+p
@@ -453,6 +457,8 @@ module flo_cm_sched (
   assign pick_slot = pick_slot_reg;
   assign pick_class = pick_class_reg;
   assign pick_members = pick_members_reg;
+  assign uc_room = uc_room_reg;
+  assign mc_room = mc_room_reg;
   assign fatal_range = range_reg;
 
   wire unused_bits = &{loc_wide[31:LOC_W], loc_base, turn_gnt};
