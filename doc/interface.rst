@@ -538,6 +538,7 @@ Offset      Name                   Access  Reset         Description
 0x0214      ``FLUSH_REQ_HI``       RW      0             flush request, ports 32 to 63
 0x0218      ``FLUSH_EMPTY_LO``     RO      all ones      nothing queued, ports 0 to 31
 0x021C      ``FLUSH_EMPTY_HI``     RO      all ones      nothing queued, ports 32 to 63
+0x0220      ``MOVE_COUNT``         RO      0             moves started by all dispatchers, wrapping
 0x0400      ``GROUP_INDEX``        RW      0             group number for the next commit
 0x0404      ``GROUP_MAP_LO``       RW      0             shadow bitmap, ports 0 to 31
 0x0408      ``GROUP_MAP_HI``       RW      0             shadow bitmap, ports 32 to 63
@@ -595,6 +596,10 @@ of 1 clears a bit, and a hardware set in the same cycle leaves it set.
 Clearing ``FENCE_AUTO`` does not change ``FENCE_REQ``. Bits at and above
 ``CENTERS`` of ``FENCE_REQ``, ``FENCE_STATUS``, ``DRAINING`` and
 ``FENCE_AUTO`` read 0.
+
+``MOVE_COUNT`` rises by the number of dispatchers that pulse ``m_move`` in a
+cycle and shows them from the second cycle after it. It wraps from
+0xFFFFFFFF to 0 and is cleared only by reset.
 
 ``FENCE_DONE`` is set on the rising edge of ``FENCE_STATUS`` of any center
 module, and ``FLUSH_DONE`` on the rising edge of ``FLUSH_REQ & FLUSH_EMPTY``

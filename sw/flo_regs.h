@@ -99,6 +99,9 @@
 #define FLO_FLUSH_EMPTY(g)          ((g) < 32u ? FLO_FLUSH_EMPTY_LO : FLO_FLUSH_EMPTY_HI)
 #define FLO_PORT_BIT(g)             (1u << ((unsigned)(g) & 31u))
 
+/* moves of pinned queues started by all dispatchers since reset, wrapping */
+#define FLO_MOVE_COUNT              0x0220u
+
 /* multicast group table, written through a shadow entry */
 #define FLO_GROUP_INDEX             0x0400u
 #define FLO_GROUP_MAP_LO            0x0404u

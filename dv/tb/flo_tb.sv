@@ -39,6 +39,7 @@ module flo_tb #(
   localparam logic [15:0] REG_FLUSH_REQ_HI = 16'h0214;
   localparam logic [15:0] REG_FLUSH_EMPTY_LO = 16'h0218;
   localparam logic [15:0] REG_FLUSH_EMPTY_HI = 16'h021C;
+  localparam logic [15:0] REG_MOVE_COUNT = 16'h0220;
   localparam logic [15:0] REG_GROUP_INDEX = 16'h0400;
   localparam logic [15:0] REG_GROUP_MAP_LO = 16'h0404;
   localparam logic [15:0] REG_GROUP_MAP_HI = 16'h0408;
@@ -1589,6 +1590,7 @@ module flo_tb #(
     expect_reg(REG_FLUSH_EMPTY_LO, PORTS >= 32 ? 32'hFFFF_FFFF : (32'h1 << PORTS) - 1,
                32'hFFFF_FFFF, "FLUSH_EMPTY_LO");
     expect_reg(REG_FENCE_REQ, 32'hFFFF_FFFF, 32'h0, "FENCE_REQ");
+    expect_reg(REG_MOVE_COUNT, 32'hFFFF_FFFF, 32'h0, "MOVE_COUNT");
 
     // byte strobes and read-only writes
     apb_access(1'b1, REG_INT_ENABLE, 32'hFFFF_FFA5, 4'h1, data, slverr);
@@ -1598,6 +1600,9 @@ module flo_tb #(
     apb_access(1'b1, REG_ID, 32'h0, 4'hF, data, slverr);
     check(slverr === 1'b0, "write to the read-only ID answered pslverr");
     expect_reg(REG_ID, 32'hFFFF_FFFF, ID_VALUE, "ID after a write");
+    apb_access(1'b1, REG_MOVE_COUNT, 32'h1234_5678, 4'hF, data, slverr);
+    check(slverr === 1'b0, "write to the read-only MOVE_COUNT answered pslverr");
+    expect_reg(REG_MOVE_COUNT, 32'hFFFF_FFFF, 32'h0, "MOVE_COUNT after a write");
 
     // unmapped addresses
     apb_access(1'b0, 16'h0FF0, 32'h0, 4'h0, data, slverr);

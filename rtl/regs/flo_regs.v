@@ -35,6 +35,7 @@ module flo_regs (
     err_port,
     err_class,
     fatal,
+    move,
     stats_rd_en,
     stats_wr_en,
     stats_addr,
@@ -61,6 +62,7 @@ module flo_regs (
   localparam STATS_ADDR_W = 12;
   localparam WIDE_PORTS = 64;
   localparam MAX_CLASSES = 4;
+  localparam MOVE_SUM_W = $clog2(MODULES + 1);
 
   // register offsets
   localparam [15:0] ADDR_ID = 16'h0000;
@@ -84,6 +86,7 @@ module flo_regs (
   localparam [15:0] ADDR_FLUSH_REQ_HI = 16'h0214;
   localparam [15:0] ADDR_FLUSH_EMPTY_LO = 16'h0218;
   localparam [15:0] ADDR_FLUSH_EMPTY_HI = 16'h021C;
+  localparam [15:0] ADDR_MOVE_COUNT = 16'h0220;
   localparam [15:0] ADDR_GROUP_INDEX = 16'h0400;
   localparam [15:0] ADDR_GROUP_MAP_LO = 16'h0404;
   localparam [15:0] ADDR_GROUP_MAP_HI = 16'h0408;
@@ -180,6 +183,7 @@ module flo_regs (
   input [ERR_SOURCES*ERR_PORT_W-1:0] err_port;
   input [ERR_SOURCES*ERR_CLASS_W-1:0] err_class;
   input [FATAL_W-1:0] fatal;
+  input [MODULES-1:0] move;
   output stats_rd_en;
   output stats_wr_en;
   output [STATS_ADDR_W-1:0] stats_addr;
@@ -210,6 +214,9 @@ module flo_regs (
   reg     [              GROUP_W-1:0] commit_index_reg;
   reg     [                PORTS-1:0] commit_map_reg;
   reg                                 commit_invalidate_reg;
+  reg     [              MODULES-1:0] move_reg;
+  reg     [                     31:0] move_count_reg;
+  reg     [           MOVE_SUM_W-1:0] move_sum;
 
   reg     [                     31:0] rd_value;
   reg                                 rd_mapped;
@@ -348,6 +355,7 @@ module flo_regs (
       ADDR_FLUSH_REQ_HI: rd_value = flush_req_wide[63:32];
       ADDR_FLUSH_EMPTY_LO: rd_value = flush_empty_wide[31:0];
       ADDR_FLUSH_EMPTY_HI: rd_value = flush_empty_wide[63:32];
+      ADDR_MOVE_COUNT: rd_value = move_count_reg;
       ADDR_GROUP_INDEX: rd_value[GROUP_W-1:0] = group_index_reg;
       ADDR_GROUP_MAP_LO: rd_value = group_map_wide[31:0];
       ADDR_GROUP_MAP_HI: rd_value = group_map_wide[63:32];
@@ -479,6 +487,25 @@ module flo_regs (
           group_map_write[port] = s_apb_pwdata[port%32];
         end
       end
+    end
+  end
+
+  // moves started by all dispatchers, one cycle after the pulses
+  integer mover;
+  always @* begin
+    move_sum = {MOVE_SUM_W{1'b0}};
+    for (mover = 0; mover < MODULES; mover = mover + 1) begin
+      move_sum = move_sum + {{(MOVE_SUM_W - 1) {1'b0}}, move_reg[mover]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      move_reg       <= {MODULES{1'b0}};
+      move_count_reg <= 32'd0;
+    end else begin
+      move_reg       <= move;
+      move_count_reg <= move_count_reg + {{(32 - MOVE_SUM_W) {1'b0}}, move_sum};
     end
   end
 

@@ -89,10 +89,7 @@ module flo_top #(
   wire [                            CENTERS-1:0] draining;
   wire [                            CENTERS-1:0] cm_enable;
   wire [                    MODULES*CENTERS-1:0] cm_idle;
-  // move pulses are not counted yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                            MODULES-1:0] im_move;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                              PORTS-1:0] flush_req;
   wire [                              PORTS-1:0] flush_empty;
   wire                                           commit_vld;
@@ -1044,6 +1041,7 @@ module flo_top #(
       .err_port         (err_port),
       .err_class        (err_class),
       .fatal            (fatal),
+      .move             (im_move),
       .stats_rd_en      (stats_rd_en),
       .stats_wr_en      (stats_wr_en),
       .stats_addr       (stats_addr),

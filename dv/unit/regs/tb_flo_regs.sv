@@ -41,6 +41,7 @@ module tb_flo_regs #(
   localparam logic [15:0] FLUSH_REQ_HI = 16'h0214;
   localparam logic [15:0] FLUSH_EMPTY_LO = 16'h0218;
   localparam logic [15:0] FLUSH_EMPTY_HI = 16'h021C;
+  localparam logic [15:0] MOVE_COUNT = 16'h0220;
   localparam logic [15:0] GROUP_INDEX = 16'h0400;
   localparam logic [15:0] GROUP_MAP_LO = 16'h0404;
   localparam logic [15:0] GROUP_MAP_HI = 16'h0408;
@@ -83,6 +84,7 @@ module tb_flo_regs #(
   logic [ERR_SOURCES*6-1:0] err_port = '0;
   logic [ERR_SOURCES*2-1:0] err_class = '0;
   logic [FATAL_W-1:0] fatal = '0;
+  logic [MODULES-1:0] move = '0;
   wire stats_rd_en;
   wire stats_wr_en;
   wire [11:0] stats_addr;
@@ -132,6 +134,7 @@ module tb_flo_regs #(
       .err_port         (err_port),
       .err_class        (err_class),
       .fatal            (fatal),
+      .move             (move),
       .stats_rd_en      (stats_rd_en),
       .stats_wr_en      (stats_wr_en),
       .stats_addr       (stats_addr),
@@ -178,6 +181,8 @@ module tb_flo_regs #(
   logic               m_commit_invalidate;
   logic [GROUP_W-1:0] m_commit_index;
   logic [       63:0] m_commit_map;
+  logic [       31:0] m_move_count;
+  int                 m_move_pending;
 
   int                 errors = 0;
   int                 checks = 0;
@@ -186,6 +191,8 @@ module tb_flo_regs #(
   int                 log_races = 0;
   int                 commits_seen = 0;
   int                 auto_races = 0;
+  int                 moves_seen = 0;
+  int                 move_wraps = 0;
 
   function automatic logic [63:0] port_mask();
     logic [63:0] mask = '0;
@@ -230,6 +237,8 @@ module tb_flo_regs #(
     m_commit_invalidate = 0;
     m_commit_index = 0;
     m_commit_map = 0;
+    m_move_count = 0;
+    m_move_pending = 0;
   endtask
 
   // counter window decode: -1 when unmapped
@@ -275,6 +284,7 @@ module tb_flo_regs #(
       FLUSH_REQ_HI: value = m_flush_req[63:32];
       FLUSH_EMPTY_LO: value = m_flush_empty[31:0];
       FLUSH_EMPTY_HI: value = m_flush_empty[63:32];
+      MOVE_COUNT: value = m_move_count;
       GROUP_INDEX: value = 32'(m_group_index);
       GROUP_MAP_LO: value = m_group_map[31:0];
       GROUP_MAP_HI: value = m_group_map[63:32];
@@ -308,6 +318,9 @@ module tb_flo_regs #(
 
     ones = s_apb_pwdata & byte_mask(s_apb_pstrb);
     m_irq = |(m_int_raw & m_int_enable);
+    m_move_count += 32'(m_move_pending);
+    m_move_pending = $countones(move);
+    moves_seen += m_move_pending;
     m_commit = 0;
     m_commit_invalidate = 0;
 
@@ -546,6 +559,7 @@ module tb_flo_regs #(
         FLUSH_REQ_HI,
         FLUSH_EMPTY_LO,
         FLUSH_EMPTY_HI,
+        MOVE_COUNT,
         GROUP_INDEX,
         GROUP_MAP_LO,
         GROUP_MAP_HI,
@@ -576,6 +590,7 @@ module tb_flo_regs #(
     if ($urandom_range(0, 19) == 0) draining = CENTERS'($urandom);
     fence_auto = ($urandom_range(0, 49) == 0) ? CENTERS'(1 << $urandom_range(0, CENTERS - 1)) : '0;
     if ($urandom_range(0, 9) == 0) flush_empty = PORTS'({$urandom, $urandom});
+    move = ($urandom_range(0, 3) == 0) ? MODULES'($urandom) : '0;
   endtask
 
   logic [31:0] value;
@@ -587,7 +602,7 @@ module tb_flo_regs #(
       16'h0044,
       16'h0104,
       16'h01C0,
-      16'h0220,
+      16'h0224,
       16'h0410,
       16'h101C,
       16'h3800,
@@ -778,6 +793,20 @@ module tb_flo_regs #(
     expect_read(INT_RAW, 32'h80, "FLUSH_DONE");
     write(FLUSH_REQ_LO, 32'h0);
 
+    // a move from every dispatcher in one cycle, then the wrap at 32 bits
+    expect_read(MOVE_COUNT, 0, "MOVE_COUNT before any move");
+    move = '1;
+    cycle();
+    move = '0;
+    expect_read(MOVE_COUNT, 32'(MODULES), "moves of every dispatcher in one cycle");
+    dut.move_count_reg = 32'hFFFF_FFFF;
+    m_move_count = 32'hFFFF_FFFF;
+    move = '1;
+    cycle();
+    move = '0;
+    expect_read(MOVE_COUNT, 32'(MODULES - 1), "MOVE_COUNT wraps");
+    move_wraps++;
+
     // group commit
     write(GROUP_INDEX, 32'(GROUPS - 1));
     write(GROUP_MAP_LO, 32'hDEADBEEF);
@@ -830,11 +859,12 @@ module tb_flo_regs #(
     fence_auto = '0;
     repeat (3) cycle();
 
-    if (slverr_seen == 0 || w1c_races == 0 || log_races == 0 || auto_races == 0) begin
+    if (slverr_seen == 0 || w1c_races == 0 || log_races == 0 || auto_races == 0 ||
+        moves_seen == 0 || move_wraps == 0) begin
       fail("a directed case did not run");
     end
-    $display("regs: %0d cycles checked, %0d errors, %0d commits, %0d error responses", checks,
-             errors, commits_seen, slverr_seen);
+    $display("regs: %0d cycles checked, %0d errors, %0d commits, %0d error responses, %0d moves",
+             checks, errors, commits_seen, slverr_seen, moves_seen);
     if (errors != 0) $fatal(1, "FAIL %s", NAME);
     $display("PASS %s", NAME);
     $finish;
