@@ -192,6 +192,10 @@ module flo_top #(
   wire [            MODULES*CENTERS*MODULES-1:0] im_drop_unused;
   wire [            CENTERS*MODULES*CENTERS-1:0] cm_odrop_unused;
 
+  // link backlog levels, CM j to every IM, index b*CENTERS + j at the IMs
+  wire [               CENTERS*LANE_LEVEL_W-1:0] cm_level_lane;
+  wire [       MODULES*CENTERS*LANE_LEVEL_W-1:0] im_level_lane;
+
   // returns
   wire [                    CENTERS*MODULES-1:0] cm_ret_vld;
   wire [              CENTERS*MODULES*MOD_W-1:0] cm_ret_dst;
@@ -361,7 +365,7 @@ module flo_top #(
           .resync      (resync_im),
           .repair      (repair),
           .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
-          .s_level_lane({CENTERS * LANE_LEVEL_W{1'b0}}),
+          .s_level_lane(im_level_lane[im*CENTERS*LANE_LEVEL_W+:CENTERS*LANE_LEVEL_W]),
           .m_move      (im_move[im]),
           .fatal       (disp_fatal_range[im])
       );
@@ -565,7 +569,8 @@ module flo_top #(
           .drop_port(drop_port),
           .drop_class(drop_class),
           .idle(cm_empty[cm]),
-          .fatal_range(cm_fatal_range[cm])
+          .fatal_range(cm_fatal_range[cm]),
+          .m_level_lane(cm_level_lane[cm*LANE_LEVEL_W+:LANE_LEVEL_W])
       );
 
 
@@ -909,6 +914,18 @@ module flo_top #(
       .s_ret_payload(om_drop_lane),
       .m_ret_vld    (cm_odrop_unused),
       .m_ret_payload(cm_odrop_lane)
+  );
+
+  flo_level_net #(
+      .SOURCES(CENTERS),
+      .DESTS  (MODULES),
+      .LANE_W (LANE_LEVEL_W),
+      .LATENCY(LEVEL_LAT)
+  ) u_level_cm_im (
+      .clk   (clk),
+      .rst   (rst),
+      .s_lane(cm_level_lane),
+      .m_lane(im_level_lane)
   );
 
   // fence
