@@ -24,6 +24,11 @@ module flo_lane_dec #(
   assign data = fixed[DATA_W-1:0];
   assign lost = double_error;
 
-  wire unused_bits = &{1'b0, fixed[63:DATA_W]};
+  // a full 64-bit lane leaves no bits above the data
+  generate
+    if (DATA_W < 64) begin : g_short
+      wire unused_bits = &{1'b0, fixed[63:DATA_W]};
+    end
+  endgenerate
 
 endmodule
