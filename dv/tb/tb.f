@@ -7,6 +7,8 @@ dv/tb/flo_ecc_inject.sv
 dv/tb/flo_tb.sv
 dv/bind/flo_om_tag_inv.sv
 dv/bind/flo_credit_chk.sv
+dv/bind/flo_level_net_chk.sv
+dv/bind/flo_cm_level_chk.sv
 dv/bind/flo_fence_chk.sv
 dv/bind/flo_fence_inv.sv
 dv/bind/flo_order_inv.sv
