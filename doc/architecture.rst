@@ -49,12 +49,13 @@ Unit               Instances                  Job
 ``flo_im_disp``    r                          pin table, CM credit counters, occupancy summaries, the
                                               two-pass wavefront matching of banks to links
 ``flo_cm``         m                          r x r crosspoint banks, per-output schedulers, OM credit
-                                              counters, returns to the IMs
+                                              counters, returns to the IMs, link backlog levels
 ``flo_om``         r                          m x n crosspoint banks, arrival-order tag FIFOs, reads for
                                               the egress, returns to the CMs
 ``flo_egress``     r, one per output module   class 0 strict, DWRR among the rest, pause, flush,
                                               AXI4-Stream output
 ``flo_credit``     2                          fixed-latency return networks, CM to IM and OM to CM
+``flo_level_net``  1                          fixed-latency broadcast of the link backlog levels, CM to IM
 ``flo_regs``       1                          APB4 registers, interrupts, group table shadow
 ``flo_stats``      1                          per-(port, class) counters, latency histograms
 ``flo_top``        1                          instances and wiring
@@ -291,6 +292,35 @@ returns and rebuilds the outgoing control words. Each output o runs its own
 scheduler over the r banks (., o): class 0 first, then by class, round-robin
 among eligible (source IM, port) locations. A location is eligible when it
 has a cell and its OM location has credit.
+
+Link backlog levels
+~~~~~~~~~~~~~~~~~~~
+
+A pinned queue that never drains is never placed again, and placement by an
+input module's own load cannot see the cells of other input modules, so two
+line-rate flows from different IMs could share one CM's link to an OM for
+good. Each CM therefore reports to every IM, per output module and class, a
+level of the cells that wait in its banks only for its link (the interface
+specification, Link backlog levels, gives the rule and its timing). The
+dispatcher uses the levels to place free queues and to move pinned ones.
+
+``flo_cm_level`` takes one output module per cycle. It selects that module's
+waiting counts, which the banks already keep per location, masks the
+locations that the scheduler holds back for OM credit, caps each count at one
+loop and adds them in two pipeline stages of saturating adders, per bank and
+class first, then across the banks and down from class 0. With every sum
+capped at one loop the adders are four bits wide and still compare exactly
+against both thresholds. An exact sum of every output module in every cycle
+would take r copies of the adder tree. The rotation instead makes a level up
+to r cycles older, which is short against a move, because a move waits for a
+capped location to drain.
+
+The level falls back from ``LEVEL_HIGH`` only below half a loop. Two flows
+that share a link leave it for a slot or two between grants, and a level that
+followed every dip would restart the dispatcher's move count, which runs
+only while the condition holds. ``flo_level_net`` carries the coded lane of
+every CM to every IM in ``LEVEL_LAT`` cycles, with one shared register stage
+and one copy per IM.
 
 Output module and egress
 ------------------------

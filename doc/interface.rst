@@ -795,10 +795,18 @@ Link backlog levels
 
 Every center module j reports to every input module, for each output module
 o and class p, a level of the backlog on its link toward o. The backlog
-counts the cells of class p and of every class above it (a lower class
-number) that wait in the banks of j for o while their OM location has
+B(o, p) counts the cells of class p and of every class above it (a lower
+class number) that wait in the banks (., o) of j while their OM location has
 credit, so they wait only for the link. Cells held by OM credit (a paused or
 congested port) are not counted.
+
+* A cell counts from the cycle after its bank write to the cycle after the
+  scheduler picks it.
+* Every waiting cell of unicast location (b, port k, class q) counts while the
+  scheduler of output o holds room for one more cell in OM location (k, q).
+* Every waiting cell of multicast location (b, q) counts while the scheduler
+  holds room in the multicast location of class q of every member port of the
+  location's head cell, whichever bank holds the multicast turn.
 
 ==============  =====  ==============================================================
 Level           Value  Meaning
@@ -809,22 +817,47 @@ Level           Value  Meaning
 ``LEVEL_MAX``   3      a lane received with an uncorrectable error
 ==============  =====  ==============================================================
 
+One loop is L = ``CM_CLASS_SHARE`` + 1 cells (10 at the default size). The
+level has hysteresis. It rises to ``LEVEL_HIGH`` at L cells and falls back to
+``LEVEL_LOW`` only below floor(L/2) cells (5):
+
+====================  ==============================================================
+B(o, p)               New level
+====================  ==============================================================
+0                     ``LEVEL_IDLE``
+1 to floor(L/2) - 1   ``LEVEL_LOW``
+floor(L/2) to L - 1   ``LEVEL_HIGH`` if the level was ``LEVEL_HIGH``, else ``LEVEL_LOW``
+L or more             ``LEVEL_HIGH``
+====================  ==============================================================
+
+A center module takes one output module per cycle in rotation and never
+sends ``LEVEL_MAX``. Counting cycles from 0 at the first cycle with ``rst``
+low, in cycle k it samples the waiting cells and the scheduler's room of
+output module k mod ``MODULES``, and the new levels of that output module
+appear on its lane in cycle k + 5. The other levels on the lane keep their
+values. An input module therefore sees in cycle t levels sampled between
+t - 4 - ``LEVEL_LAT`` - ``MODULES`` and t - 5 - ``LEVEL_LAT``, so a level is
+at most 14 and at least 7 cycles old at the default size. Reset clears the
+lane to all zeros, the codeword of every level ``LEVEL_IDLE``.
+
 All levels of one center module travel on one coded lane. The data word
 holds the level of (o, p) at bits ``[(o*CLASSES + p)*LEVEL_W +: LEVEL_W]``
 (``LANE_DATA_LEVEL_W`` bits, 64 at the default size), and the 8 check bits of
 the (72,64) code of ``flo_secded_enc`` stand above it (``LANE_LEVEL_W``
-bits). Center module j drives its lane from a register every cycle, and every
-input module receives it ``LEVEL_LAT`` (2) cycles later, with no request. A
-single-bit error is corrected. A lane with an uncorrectable error reads as
-``LEVEL_MAX`` for every (o, p) in that cycle and is neither counted nor
-blamed on j. Levels are advisory: they change where a free queue is placed
-and when a pinned queue moves, never a credit count, a pin or the order of a
-queue. The testbench can flip bits of a lane at ``im_level_lane`` of
-``flo_top`` (IM b, entry j, ``LANE_LEVEL_W`` bits per entry).
+bits). Center module j drives its lane (``m_level_lane`` of ``flo_cm``) from
+a register every cycle, and ``flo_level_net`` delivers it to every input
+module ``LEVEL_LAT`` (2) cycles later, with no request. A single-bit error is
+corrected. A lane with an uncorrectable error reads as ``LEVEL_MAX`` for
+every (o, p) in that cycle and is neither counted nor blamed on j. Levels
+are advisory: they change where a free queue is placed and when a pinned
+queue moves, never a credit count, a pin or the order of a queue. The
+testbench can flip bits of a lane at ``im_level_lane`` of ``flo_top`` (IM b,
+entry j, index ``b*CENTERS + j``, ``LANE_LEVEL_W`` bits per entry).
 
 The dispatcher of each input module takes the lanes of every center module
 on ``s_level_lane`` (entry j) and pulses ``m_move`` for one cycle when one of
-its pinned queues starts a move.
+its pinned queues starts a move. ``MOVE_COUNT`` (Registers) counts the
+pulses.
 
 Ingress to IM buffer
 ~~~~~~~~~~~~~~~~~~~~
