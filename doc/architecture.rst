@@ -31,8 +31,8 @@ Block diagram
                                      |    v              |  |              |
                                  flo_im_disp  <--flo_credit--   <--flo_credit--
                                  pin table,      CM to IM          OM to CM
-                                 CM credits,
-                                 wavefront
+                                 CM credits,  <--flo_level_net--
+                                 wavefront       CM to IM, levels
 
    flo_regs (APB4), flo_stats, flo_fence
 
