@@ -48,6 +48,8 @@
     for (int run = 0; run < 2; run++) begin
       int start;
       string what = $sformatf("%s, run %0d", test_name, run);
+      // the network's own delay check sees the forced lanes, so it is off while they are
+      if (run == 1) $assertoff(0, dut.u_level_cm_im.u_flo_level_net_chk);
       level_flip_on = run == 1 && whole_run;
       level_flip_cycles = 0;
       apply_reset(4);
@@ -74,6 +76,7 @@
       ecc_expect_idle_credits(what);
       level_flip_on = 1'b0;
     end
+    $asserton(0, dut.u_level_cm_im.u_flo_level_net_chk);
 
     change = delivered[1] - delivered[0];
     $display("RESULT %s delivered_change=%0d offered=%0d change=%.3f%% limit=0.2%%", test_name,
