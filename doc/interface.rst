@@ -359,8 +359,8 @@ when it holds no cell, no cell is on its way to it and no credit return from it
 is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
 the request bit returns the center module to service at once, also while it
 is still draining, except while module k is under repair (see Lost returns
-below), when the 0 takes effect at the end of the repair. Traffic goes on through the other center modules with no
-loss, duplication or reordering. A request while a drain is under way for
+below), when the 0 takes effect at the end of the repair. Traffic goes on
+through the other center modules with no loss, duplication or reordering. A request while a drain is under way for
 another module is independent of it. A module is in service while its
 ``FENCE_REQ`` bit is 0, and software must keep at least one module in service.
 
@@ -448,18 +448,36 @@ the lane came from (CM to IM) or went to (OM to CM). It sets
 ``AUTO_FENCE`` set, hardware fences k under the rules above, and software
 otherwise writes 1 to ``FENCE_REQ[k]``.
 
-Once k has been draining for the guard interval (17 cycles) and reports its
-banks and its input and output links empty for 12 cycles in a row, every IM
-clears its counts and pins toward k. When every OM then reports its banks of
-k empty for 12 cycles, k's counts of those OM locations are cleared too. The
-repair then ends, and k goes to ``FENCE_STATUS`` or back to service as
-``FENCE_REQ[k]`` holds at that time. ``DRAINING[k]`` stays 1 during the
-repair whatever ``FENCE_REQ[k]`` holds, so a 0 written meanwhile takes effect
-afterwards. The repair waits while k holds cells for a paused pair, as a
-drain does. A lost return on a module already draining starts the same
-repair, and its drain then completes through the repair. If hardware spares k
-as the last module in service, k stays in service with counts that may be too
-high, until software fences another module and then k.
+A lost OM-to-CM return leaves k's count of one OM location one too high, and
+the location is not known. An OM location is the unicast and multicast cells
+of one (output module o, port, class) that o holds from k. The repair starts
+as soon as k is draining, and each OM location of k is repaired on its own:
+
+#. k stops sending cells of the location to o. A multicast cell with a member
+   port whose location is under repair waits as well.
+#. Once o has held no cell of the location from k for 12 cycles in a row,
+   which covers the cells still on the link and the returns and drop notices
+   still on their way back, k clears its count of the location.
+#. k sends cells of the location again.
+
+Every other location of k is served as before, class 0 included, and only
+the cells of a location under repair are held in k. The repair of a location
+whose port is not paused ends 12 cycles after its last cell in o has left. The repair of a location held by a paused pair waits until the
+pause ends or the port is flushed, and the cells of that location held in k
+wait as long. No other location waits for it.
+
+When every OM location of k is repaired, k drains as for a fence. Once k has
+been draining for the guard interval (17 cycles) and reports its banks and
+its input and output links empty for 12 cycles in a row, every IM clears its
+counts and pins toward k. The repair then ends, and k goes to
+``FENCE_STATUS`` or back to service as ``FENCE_REQ[k]`` holds at that time.
+``DRAINING[k]`` stays 1 during the repair whatever ``FENCE_REQ[k]`` holds, so
+a 0 written meanwhile takes effect afterwards. A lost return on a module
+already draining or fenced starts the same repair, and its drain then
+completes through the repair. Another loss blamed on k before the IMs' counts
+are cleared starts the repair of every OM location of k again. If hardware
+spares k as the last module in service, k stays in service with counts that
+may be too high, until software fences another module and then k.
 
 ==========================  =============================  ==============================  =====================
 Error                       Lost                           Held, and for how long          Software
@@ -470,10 +488,12 @@ control error on a link     the cell only                  nothing              
 from CM k into OM o
 control error on reading    the cell only                  nothing                         nothing to do
 the bank of IM b
-lost return or drop notice  nothing more: counts toward k  k drains and stays out of       with ``AUTO_FENCE``
-from or to CM k             may stay too high until the    service until the repair ends,  clear, write 1 to
-                            repair                         while a pause holds k, as long  ``FENCE_REQ[k]``
-                                                           as the pause
+lost return or drop notice  nothing more: counts toward k  the cells in k of each OM        with ``AUTO_FENCE``
+from or to CM k             may stay too high until the    location until its repair       clear, write 1 to
+                            repair                         ends, those of a paused pair    ``FENCE_REQ[k]``
+                                                           until the pause ends. k stays
+                                                           out of service until the
+                                                           repair ends.
 control fields of a cell    the cell, and the bank may     until reset                     reset the block
 written into an IM bank     stay inconsistent
 counter out of range, full  undefined                      until reset                     reset the block
