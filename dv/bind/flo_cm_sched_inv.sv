@@ -14,6 +14,7 @@ module flo_cm_sched_inv #(
   localparam int REQS = MODULES * SLOTS;
   localparam int OM_LOCS = MOD_PORTS * CLASSES;
   localparam int COUNT_W = $clog2(OM_CLASS_SHARE + 2);
+  localparam int POOL_W = $clog2(OM_POOL + 1);
 
   // cells sent to each output-module location and not yet returned, counted
   // from the registered pick, so the pick in flight is added separately
@@ -56,7 +57,7 @@ module flo_cm_sched_inv #(
           automatic logic back = flo_cm_sched.s_ret_vld[k]
               && flo_cm_sched.s_ret_payload[k*RET_OC_W+RET_OC_CLASS_LSB+:CLASS_W] == p;
           automatic logic back_mc = flo_cm_sched.s_ret_payload[k*RET_OC_W+RET_OC_MC_BIT];
-          if (flo_cm_sched.resync) begin
+          if (flo_cm_sched.loc_clear[l]) begin
             uc_cells[l] <= 0;
             mc_cells[l] <= 0;
           end else begin
@@ -105,6 +106,22 @@ module flo_cm_sched_inv #(
     a_pool :
     assert property (@(posedge clk) disable iff (rst) pool <= OM_POOL);
 
+    // the pool count follows the locations, also across their repairs
+    a_pool_used :
+    assert property (@(posedge clk) disable iff (rst)
+        flo_cm_sched.pool_used_reg[k*POOL_W+:POOL_W] == pool)
+    else
+      $error(
+          "pool count of port %0d is %0d, its locations hold %0d",
+          k,
+          $sampled(
+              flo_cm_sched.pool_used_reg[k*POOL_W+:POOL_W]
+          ),
+          $sampled(
+              pool
+          )
+      );
+
     a_uc_location :
     assert property (@(posedge clk) disable iff (rst) &uc_ok)
     else $error("unicast counts of port %0d, mismatch map %h", k, ~$sampled(uc_ok));
@@ -116,6 +133,29 @@ module flo_cm_sched_inv #(
     a_class_pool :
     assert property (@(posedge clk) disable iff (rst) &class_ok)
     else $error("class pools of port %0d, mismatch map %h", k, ~$sampled(class_ok));
+  end
+
+  // A location under repair takes no new cell, and its last return comes back
+  // early in its settling window. A return late in the window would mean the
+  // window is too short for the link and return latencies.
+  localparam int LOC_QUIET = 8;
+  localparam int LOC_SETTLE_W = $clog2(12 + 1);
+
+  for (genvar l = 0; l < OM_LOCS; l++) begin : g_repair
+    a_repair_stopped :
+    assert property (@(posedge clk) disable iff (rst)
+        flo_cm_sched.pending_reg[l] |-> !flo_cm_sched.uc_charge[l] && !flo_cm_sched.mc_charge[l])
+    else $error("pick to OM location %0d under repair", l);
+
+    a_repair_quiet :
+    assert property (@(posedge clk) disable iff (rst)
+        flo_cm_sched.pending_reg[l] &&
+        flo_cm_sched.settle_reg[l*LOC_SETTLE_W+:LOC_SETTLE_W] >= LOC_QUIET
+        |-> !flo_cm_sched.uc_release[l] && !flo_cm_sched.mc_release[l])
+    else $error("return to OM location %0d late in its repair window", l);
+
+    c_repair_clear :
+    cover property (@(posedge clk) disable iff (rst) flo_cm_sched.loc_clear[l]);
   end
 
   // a class-0 request that stays eligible is picked within REQS read cycles

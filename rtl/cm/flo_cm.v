@@ -15,7 +15,9 @@ module flo_cm (
     s_ret_vld,
     s_ret_payload,
     s_drop,
-    resync,
+    om_loc_empty,
+    repair_start,
+    repaired,
     om_loc_cap,
     om_class_cap,
     ecc_sbe_vld,
@@ -45,6 +47,7 @@ module flo_cm (
   localparam SLOT_W = $clog2(MOD_PORTS + 1);
   localparam BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam BANKS = MODULES * MODULES;
+  localparam OM_LOCS = MOD_PORTS * CLASSES;
 
   input wire clk;
   input wire rst;
@@ -62,7 +65,9 @@ module flo_cm (
   input wire [MODULES*MOD_PORTS-1:0] s_ret_vld;
   input wire [MODULES*MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
   input wire [MODULES-1:0] s_drop;
-  input wire resync;
+  input wire [MODULES*OM_LOCS-1:0] om_loc_empty;
+  input wire repair_start;
+  output wire repaired;
   input wire [CAP_W-1:0] om_loc_cap;
   input wire [CLASSES*CAP_W-1:0] om_class_cap;
   output wire [MODULES-1:0] ecc_sbe_vld;
@@ -82,6 +87,7 @@ module flo_cm (
   reg                                   phase_reg;
   reg                                   idle_reg;
   reg                                   fatal_range_reg;
+  reg                                   repaired_reg;
 
   wire                                  read_cycle = phase_reg == PHASE_READ;
 
@@ -111,16 +117,19 @@ module flo_cm (
   wire [         MODULES*MOD_PORTS-1:0] pick_members;
   wire [         MODULES*MOD_PORTS-1:0] ret_vld;
   wire [MODULES*MOD_PORTS*RET_OC_W-1:0] ret_payload;
+  wire [                   MODULES-1:0] sched_repaired;
 
   always @(posedge clk) begin
     if (rst) begin
       phase_reg       <= PHASE_WRITE;
       fatal_range_reg <= 1'b0;
       idle_reg        <= 1'b0;
+      repaired_reg    <= 1'b1;
     end else begin
       phase_reg       <= ~phase_reg;
       fatal_range_reg <= (|overflow) || (|sched_range);
       idle_reg        <= !(|nonempty) && !(|s_link_vld) && !(|m_link_vld) && !(|pick_vld);
+      repaired_reg    <= (&sched_repaired) && !repair_start;
     end
   end
 
@@ -197,7 +206,9 @@ module flo_cm (
           .mc_head_map  (mc_head_map[dst*MODULES*CLASSES*MOD_PORTS+:MODULES*CLASSES*MOD_PORTS]),
           .s_ret_vld    (ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
           .s_ret_payload(ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
-          .resync       (resync),
+          .loc_empty    (om_loc_empty[dst*OM_LOCS+:OM_LOCS]),
+          .repair_start (repair_start),
+          .repaired     (sched_repaired[dst]),
           .loc_cap      (om_loc_cap),
           .class_cap    (om_class_cap),
           .pick_vld     (pick_vld[dst]),
@@ -267,5 +278,6 @@ module flo_cm (
   assign drop_link   = in_drop;
   assign idle        = idle_reg;
   assign fatal_range = fatal_range_reg;
+  assign repaired    = repaired_reg;
 
 endmodule

@@ -8,7 +8,9 @@ module flo_cm_sched (
     s_ret_payload,
     loc_cap,
     class_cap,
-    resync,
+    loc_empty,
+    repair_start,
+    repaired,
     pick_vld,
     pick_bank,
     pick_loc,
@@ -50,6 +52,13 @@ module flo_cm_sched (
   localparam integer LAST_REQ_INT = REQS - 1;
   localparam [REQ_W-1:0] LAST_REQ = LAST_REQ_INT[REQ_W-1:0];
 
+  // Cycles an OM location must read empty before its count is cleared. They
+  // cover a cell picked just before the stop until the OM holds it (8) or its
+  // drop notice is back (7), and the return of the last cell to leave (4).
+  localparam LOC_SETTLE = 12;
+  localparam LOC_SETTLE_W = $clog2(LOC_SETTLE + 1);
+  localparam [LOC_SETTLE_W-1:0] SETTLE_DONE = LOC_SETTLE;
+
   input wire clk;
   input wire rst;
   input wire read_cycle;
@@ -59,7 +68,9 @@ module flo_cm_sched (
   input wire [MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
   input wire [CAP_W-1:0] loc_cap;
   input wire [CLASSES*CAP_W-1:0] class_cap;
-  input wire resync;
+  input wire [OM_LOCS-1:0] loc_empty;
+  input wire repair_start;
+  output wire repaired;
   output wire pick_vld;
   output wire [MOD_W-1:0] pick_bank;
   output wire [LOC_W-1:0] pick_loc;
@@ -83,6 +94,12 @@ module flo_cm_sched (
   reg     [              OM_LOCS-1:0] mc_room_next;
   reg                                 range_reg;
   reg                                 range_next;
+
+  // repair of each OM location after a lost return
+  reg     [              OM_LOCS-1:0] loc_empty_reg;
+  reg     [              OM_LOCS-1:0] pending_reg;
+  reg     [ OM_LOCS*LOC_SETTLE_W-1:0] settle_reg;
+  reg     [              OM_LOCS-1:0] loc_clear;
 
   reg     [        CLASSES*REQ_W-1:0] ptr_reg;
   reg     [        CLASSES*REQ_W-1:0] ptr_next;
@@ -123,9 +140,11 @@ module flo_cm_sched (
     for (cls = 0; cls < CLASSES; cls = cls + 1) begin : g_class
       wire [MOD_W-1:0] turn = turn_reg[cls*MOD_W+:MOD_W];
       wire [MOD_PORTS-1:0] mc_room_col;
+      wire [MOD_PORTS-1:0] pending_col;
 
       for (slot = 0; slot < MOD_PORTS; slot = slot + 1) begin : g_col
         assign mc_room_col[slot] = mc_room_reg[slot*CLASSES+cls];
+        assign pending_col[slot] = pending_reg[slot*CLASSES+cls];
       end
 
       for (bank = 0; bank < MODULES; bank = bank + 1) begin : g_bank
@@ -134,13 +153,13 @@ module flo_cm_sched (
 
         for (slot = 0; slot < MOD_PORTS; slot = slot + 1) begin : g_slot
           assign req[cls*REQS+bank*SLOTS+slot] = nonempty[bank*LOCS+slot*CLASSES+cls] &&
-              uc_room_reg[slot*CLASSES+cls];
+              uc_room_reg[slot*CLASSES+cls] && !pending_reg[slot*CLASSES+cls];
         end
 
         // multicast only from the bank that holds the turn, and only with
-        // room at every member
+        // room at every member and no member under repair
         assign req[cls*REQS+bank*SLOTS+MOD_PORTS] = mc_cell && (turn == bank) &&
-            ((members & ~mc_room_col) == {MOD_PORTS{1'b0}});
+            ((members & (~mc_room_col | pending_col)) == {MOD_PORTS{1'b0}});
         assign mc_waiting[cls*MODULES+bank] = mc_cell;
       end
 
@@ -334,14 +353,24 @@ module flo_cm_sched (
         mc_count_next[loc*LOC_COUNT_W+:LOC_COUNT_W] = count - LOC_ONE;
       end
       if ((up && count == LOC_FULL) || (down && count == {LOC_COUNT_W{1'b0}})) range_next = 1'b1;
+
+      if (loc_clear[loc]) begin
+        uc_count_next[loc*LOC_COUNT_W+:LOC_COUNT_W] = {LOC_COUNT_W{1'b0}};
+        mc_count_next[loc*LOC_COUNT_W+:LOC_COUNT_W] = {LOC_COUNT_W{1'b0}};
+        pool_take[loc] = 1'b0;
+        pool_give[loc] = 1'b0;
+      end
     end
   end
 
-  // pool use per OM bank and per class
+  // pool use per OM bank and per class, less the pool cells of the locations
+  // cleared by the repair
   reg bank_take;
   reg bank_give;
   reg class_take;
   reg class_give;
+  reg [POOL_W-1:0] pool_base;
+  reg [POOL_W-1:0] pool_cleared;
   integer pool_port;
   integer pool_class;
   always @* begin
@@ -350,14 +379,21 @@ module flo_cm_sched (
     for (pool_port = 0; pool_port < MOD_PORTS; pool_port = pool_port + 1) begin
       bank_take = |pool_take[pool_port*CLASSES+:CLASSES];
       bank_give = |pool_give[pool_port*CLASSES+:CLASSES];
+      pool_base = pool_used_reg[pool_port*POOL_W+:POOL_W];
       if (bank_take && !bank_give) begin
-        pool_used_next[pool_port*POOL_W+:POOL_W] = pool_used_reg[pool_port*POOL_W+:POOL_W] +
-            POOL_ONE;
+        pool_base = pool_used_reg[pool_port*POOL_W+:POOL_W] + POOL_ONE;
       end
       if (bank_give && !bank_take) begin
-        pool_used_next[pool_port*POOL_W+:POOL_W] = pool_used_reg[pool_port*POOL_W+:POOL_W] -
-            POOL_ONE;
+        pool_base = pool_used_reg[pool_port*POOL_W+:POOL_W] - POOL_ONE;
       end
+      pool_cleared = {POOL_W{1'b0}};
+      for (pool_class = 0; pool_class < CLASSES; pool_class = pool_class + 1) begin
+        if (loc_clear[pool_port*CLASSES+pool_class]) begin
+          pool_cleared = pool_cleared + {{(POOL_W - CLASS_COUNT_W) {1'b0}},
+              class_used_reg[(pool_port*CLASSES+pool_class)*CLASS_COUNT_W+:CLASS_COUNT_W]};
+        end
+      end
+      pool_used_next[pool_port*POOL_W+:POOL_W] = pool_base - pool_cleared;
       for (pool_class = 0; pool_class < CLASSES; pool_class = pool_class + 1) begin
         class_take = pool_take[pool_port*CLASSES+pool_class];
         class_give = pool_give[pool_port*CLASSES+pool_class];
@@ -370,6 +406,10 @@ module flo_cm_sched (
           class_used_next[(pool_port*CLASSES+pool_class)*CLASS_COUNT_W+:CLASS_COUNT_W] =
               class_used_reg[(pool_port*CLASSES+pool_class)*CLASS_COUNT_W+:CLASS_COUNT_W] -
               CLASS_ONE;
+        end
+        if (loc_clear[pool_port*CLASSES+pool_class]) begin
+          class_used_next[(pool_port*CLASSES+pool_class)*CLASS_COUNT_W+:CLASS_COUNT_W] =
+              {CLASS_COUNT_W{1'b0}};
         end
       end
     end
@@ -407,10 +447,39 @@ module flo_cm_sched (
     end
   end
 
-  // a resynchronization clears the counts once this module and its output
-  // modules' banks of it are empty
+  // repair of the OM locations, each cleared once its OM has held none of its
+  // cells for LOC_SETTLE cycles with picks to it stopped
+  integer repair_loc;
+  reg [LOC_SETTLE_W-1:0] settle;
+  always @* begin
+    for (repair_loc = 0; repair_loc < OM_LOCS; repair_loc = repair_loc + 1) begin
+      settle = settle_reg[repair_loc*LOC_SETTLE_W+:LOC_SETTLE_W];
+      loc_clear[repair_loc] = pending_reg[repair_loc] && (settle == SETTLE_DONE);
+    end
+  end
+
+  integer settle_loc;
   always @(posedge clk) begin
-    if (rst || resync) begin
+    if (rst) begin
+      loc_empty_reg <= {OM_LOCS{1'b1}};
+      pending_reg   <= {OM_LOCS{1'b0}};
+      settle_reg    <= {(OM_LOCS * LOC_SETTLE_W) {1'b0}};
+    end else begin
+      loc_empty_reg <= loc_empty;
+      pending_reg   <= repair_start ? {OM_LOCS{1'b1}} : (pending_reg & ~loc_clear);
+      for (settle_loc = 0; settle_loc < OM_LOCS; settle_loc = settle_loc + 1) begin
+        if (repair_start || !pending_reg[settle_loc] || !loc_empty_reg[settle_loc]) begin
+          settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] <= {LOC_SETTLE_W{1'b0}};
+        end else if (settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] != SETTLE_DONE) begin
+          settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] <=
+              settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
       uc_count_reg   <= {(OM_LOCS * LOC_COUNT_W) {1'b0}};
       mc_count_reg   <= {(OM_LOCS * LOC_COUNT_W) {1'b0}};
       class_used_reg <= {(OM_LOCS * CLASS_COUNT_W) {1'b0}};
@@ -454,6 +523,7 @@ module flo_cm_sched (
   assign pick_class = pick_class_reg;
   assign pick_members = pick_members_reg;
   assign fatal_range = range_reg;
+  assign repaired = !(|pending_reg);
 
   wire unused_bits = &{loc_wide[31:LOC_W], loc_base, turn_gnt};
 

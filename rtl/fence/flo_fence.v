@@ -12,10 +12,10 @@ module flo_fence #(
     input  wire [        CENTERS-1:0] cm_fatal,
     input  wire [        CENTERS-1:0] cm_lost,
     input  wire [        CENTERS-1:0] cm_empty,
-    input  wire [        CENTERS-1:0] om_empty,
+    input  wire [        CENTERS-1:0] cm_repaired,
     output wire [        CENTERS-1:0] cm_enable,
     output wire [        CENTERS-1:0] resync_im,
-    output wire [        CENTERS-1:0] resync_cm,
+    output wire [        CENTERS-1:0] repair_start,
     output wire [        CENTERS-1:0] repair,
     output wire [        CENTERS-1:0] fence_status,
     output wire [        CENTERS-1:0] draining,
@@ -36,8 +36,8 @@ module flo_fence #(
   localparam [2:0] STATE_SERVICE = 3'd0;
   localparam [2:0] STATE_DRAIN = 3'd1;
   localparam [2:0] STATE_FENCED = 3'd2;
-  localparam [2:0] STATE_CLEAR_IM = 3'd3;
-  localparam [2:0] STATE_CLEAR_CM = 3'd4;
+  localparam [2:0] STATE_REPAIR = 3'd3;
+  localparam [2:0] STATE_RESYNC = 3'd4;
 
   reg  [CENTERS-1:0] fatal_reg;
   wire [CENTERS-1:0] in_service;
@@ -72,7 +72,7 @@ module flo_fence #(
       reg  [SETTLE_W-1:0] settle_next;
       reg                 repair_reg;
       reg                 clear_im;
-      reg                 clear_cm;
+      reg                 start;
       wire                all_idle;
       wire [ MODULES-1:0] idle_slice;
       wire                guard_done;
@@ -86,14 +86,19 @@ module flo_fence #(
       assign guard_done = guard_reg == GUARD[GUARD_W-1:0];
       assign settled = settle_reg == SETTLE[SETTLE_W-1:0];
 
-      // A module under repair stays out of service until its counts are
-      // cleared, whatever the request, because its upstream counts are wrong.
+      // A module under repair first has each of its OM locations cleared in
+      // the CM, then drains, and then has the IMs' counts toward it cleared.
+      // It stays out of service until then, whatever the request, because
+      // its counts are wrong. A further loss restarts the OM locations.
       always @(*) begin
         state_next = state_reg;
         guard_next = guard_reg;
         settle_next = {SETTLE_W{1'b0}};
         clear_im = 1'b0;
-        clear_cm = 1'b0;
+        start = 1'b0;
+        if ((state_reg != STATE_SERVICE) && !guard_done) begin
+          guard_next = guard_reg + 1'b1;
+        end
         case (state_reg)
           STATE_SERVICE: begin
             guard_next = {GUARD_W{1'b0}};
@@ -102,39 +107,38 @@ module flo_fence #(
             end
           end
           STATE_DRAIN: begin
-            if (!guard_done) begin
-              guard_next = guard_reg + 1'b1;
-            end
-            if (guard_done && cm_empty[center]) begin
-              settle_next = settled ? settle_reg : settle_reg + 1'b1;
-            end
             if (repair_reg) begin
-              if (settled) begin
-                state_next  = STATE_CLEAR_IM;
-                settle_next = {SETTLE_W{1'b0}};
-                clear_im    = 1'b1;
-              end
+              state_next = STATE_REPAIR;
+              start = 1'b1;
             end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
             end else if (guard_done && all_idle) begin
               state_next = STATE_FENCED;
             end
           end
-          STATE_CLEAR_IM: begin
-            if (om_empty[center]) begin
-              settle_next = settled ? settle_reg : settle_reg + 1'b1;
-            end
-            if (settled) begin
-              state_next = STATE_CLEAR_CM;
-              clear_cm   = 1'b1;
+          STATE_REPAIR: begin
+            if (cm_lost[center]) begin
+              start = 1'b1;
+            end else if (cm_repaired[center]) begin
+              state_next = STATE_RESYNC;
             end
           end
-          STATE_CLEAR_CM: begin
-            state_next = fence_req[center] ? STATE_FENCED : STATE_SERVICE;
+          STATE_RESYNC: begin
+            if (guard_done && cm_empty[center]) begin
+              settle_next = settled ? settle_reg : settle_reg + 1'b1;
+            end
+            if (cm_lost[center]) begin
+              state_next = STATE_REPAIR;
+              start = 1'b1;
+            end else if (settled) begin
+              state_next = fence_req[center] ? STATE_FENCED : STATE_SERVICE;
+              clear_im   = 1'b1;
+            end
           end
           default: begin
             if (repair_reg) begin
-              state_next = STATE_DRAIN;
+              state_next = STATE_REPAIR;
+              start = 1'b1;
             end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
             end
@@ -152,8 +156,7 @@ module flo_fence #(
           state_reg  <= state_next;
           guard_reg  <= guard_next;
           settle_reg <= settle_next;
-          // a loss seen during the clearing is repaired once more
-          repair_reg <= cm_lost[center] || (repair_reg && !clear_cm);
+          repair_reg <= cm_lost[center] || (repair_reg && !clear_im);
         end
       end
 
@@ -161,7 +164,7 @@ module flo_fence #(
       assign fence_status[center] = (state_reg == STATE_FENCED);
       assign draining[center]     = (state_reg != STATE_SERVICE) && (state_reg != STATE_FENCED);
       assign resync_im[center]    = clear_im;
-      assign resync_cm[center]    = clear_cm;
+      assign repair_start[center] = start;
       assign repair[center]       = repair_reg;
     end
   endgenerate

@@ -33,7 +33,7 @@ module flo_om #(
     ecc_dbe_vld,
     fatal_ctl_double,
     fatal_ctl_link,
-    link_empty,
+    loc_empty,
     fatal_count_range,
     fatal_tag_overflow
 );
@@ -55,6 +55,8 @@ module flo_om #(
   localparam SIDE_LSB = CELL_CODE_BITS;
   localparam BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam QUEUES_OUT = MOD_PORTS * CLASSES;
+  localparam LOCS = CENTERS * QUEUES_OUT;
+  localparam LOC_CELLS_W = $clog2(TAG_LANE_DEPTH + 1);
   localparam integer MOD_PORTS_INT = MOD_PORTS;
   localparam [PORT_W-1:0] PORT_STRIDE = MOD_PORTS_INT[PORT_W-1:0];
 
@@ -91,7 +93,7 @@ module flo_om #(
   output wire [MOD_PORTS-1:0] ecc_dbe_vld;
   output wire fatal_ctl_double;
   output wire [CENTERS-1:0] fatal_ctl_link;
-  output wire [CENTERS-1:0] link_empty;
+  output wire [LOCS-1:0] loc_empty;
   output wire fatal_count_range;
   output wire fatal_tag_overflow;
 
@@ -135,6 +137,7 @@ module flo_om #(
   wire [            QUEUES_OUT-1:0] tag_overflow;
 
   wire [   MOD_PORTS*OM_ADDR_W-1:0] req_addr;
+  wire [     MOD_PORTS*CLASS_W-1:0] free_class;
 
   reg                               fatal_ctl_reg;
   reg  [               CENTERS-1:0] fatal_link_reg;
@@ -420,6 +423,7 @@ module flo_om #(
       end
 
       assign req_addr[port*OM_ADDR_W+:OM_ADDR_W] = req_tag_reg[TAG_ADDR_LSB+:OM_ADDR_W];
+      assign free_class[port*CLASS_W+:CLASS_W] = req_class_reg;
       assign m_ret_vld[port] = req_vld_reg;
       assign m_ret_dst[port*CM_W+:CM_W] = req_tag_reg[TAG_J_LSB+:CM_W];
       assign m_ret_payload[port*RET_OC_W+:RET_OC_W] = ret_payload;
@@ -619,17 +623,52 @@ module flo_om #(
     end
   endgenerate
 
-  // banks of each center module empty
-  reg [CENTERS-1:0] link_empty_reg;
-  integer empty_link;
-  always @(posedge clk) begin
-    for (empty_link = 0; empty_link < CENTERS; empty_link = empty_link + 1) begin
-      link_empty_reg[empty_link] <=
-          !(|bank_used[empty_link*MOD_PORTS*OM_DEPTH+:MOD_PORTS*OM_DEPTH]);
-    end
-  end
+  // cells held per (center module, port, class) location, for the repair of
+  // the center module's counts after a lost return
+  generate
+    for (link = 0; link < CENTERS; link = link + 1) begin : g_loc_link
+      for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_loc_port
+        localparam BANK = link * MOD_PORTS + port;
 
-  assign link_empty = link_empty_reg;
+        for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin : g_loc
+          localparam LOC = BANK * CLASSES + class_index;
+          localparam integer CLASS_INT = class_index;
+          localparam [CLASS_W-1:0] CLASS_ID = CLASS_INT[CLASS_W-1:0];
+
+          reg  [LOC_CELLS_W-1:0] cells_reg;
+          reg  [LOC_CELLS_W-1:0] cells_next;
+          reg                    empty_reg;
+          wire                   arrive;
+          wire                   leave;
+
+          assign arrive = bank_we[BANK] && (link_class[link*CLASS_W+:CLASS_W] == CLASS_ID);
+          assign leave  = bank_free[BANK] && (free_class[port*CLASS_W+:CLASS_W] == CLASS_ID);
+
+          always @* begin
+            cells_next = cells_reg;
+            if (arrive && !leave) begin
+              cells_next = cells_reg + 1'b1;
+            end
+            if (leave && !arrive) begin
+              cells_next = cells_reg - 1'b1;
+            end
+          end
+
+          always @(posedge clk) begin
+            if (rst) begin
+              cells_reg <= {LOC_CELLS_W{1'b0}};
+              empty_reg <= 1'b1;
+            end else begin
+              cells_reg <= cells_next;
+              empty_reg <= cells_next == {LOC_CELLS_W{1'b0}};
+            end
+          end
+
+          assign loc_empty[LOC] = empty_reg;
+        end
+      end
+    end
+  endgenerate
 
   // fatal events
   always @(posedge clk) begin

@@ -111,13 +111,14 @@ module flo_top #(
   wire [                            MODULES-1:0] disp_fatal_range;
   wire [                            CENTERS-1:0] cm_lost;
   wire [                            CENTERS-1:0] cm_empty;
-  wire [                            CENTERS-1:0] om_empty;
+  wire [                            CENTERS-1:0] cm_repaired;
   wire [                            CENTERS-1:0] resync_im;
-  wire [                            CENTERS-1:0] resync_cm;
+  wire [                            CENTERS-1:0] repair_start;
   wire [                            CENTERS-1:0] repair;
   wire [                    MODULES*CENTERS-1:0] im_lost;
   wire [                            CENTERS-1:0] cm_side_lost;
-  wire [                    MODULES*CENTERS-1:0] om_link_empty;
+  wire [         MODULES*CENTERS*OUT_QUEUES-1:0] om_loc_empty;
+  wire [         CENTERS*MODULES*OUT_QUEUES-1:0] cm_loc_empty;
   wire [                            CENTERS-1:0] cm_fatal_range;
   wire [                            MODULES-1:0] om_fatal_ctl;
   wire [                            MODULES-1:0] om_fatal_range;
@@ -217,6 +218,8 @@ module flo_top #(
             cm_out_data[(side_b*MODULES+side_a)*LINK_BITS+:LINK_BITS];
         assign om_in_ctl[(side_a*CENTERS+side_b)*CTL_CODE_BITS+:CTL_CODE_BITS] =
             cm_out_ctl[(side_b*MODULES+side_a)*CTL_CODE_BITS+:CTL_CODE_BITS];
+        assign cm_loc_empty[(side_b*MODULES+side_a)*OUT_QUEUES+:OUT_QUEUES] =
+            om_loc_empty[(side_a*CENTERS+side_b)*OUT_QUEUES+:OUT_QUEUES];
       end
     end
   endgenerate
@@ -547,7 +550,9 @@ module flo_top #(
           .s_ret_vld(oret_vld),
           .s_ret_payload(oret_payload),
           .s_drop(notice),
-          .resync(resync_cm[cm]),
+          .om_loc_empty(cm_loc_empty[cm*MODULES*OUT_QUEUES+:MODULES*OUT_QUEUES]),
+          .repair_start(repair_start[cm]),
+          .repaired(cm_repaired[cm]),
           .om_loc_cap(om_loc_cap),
           .om_class_cap(om_class_cap),
           .ecc_sbe_vld(ecc_sbe_vld),
@@ -701,7 +706,7 @@ module flo_top #(
           .ecc_dbe_vld       (ecc_dbe_vld),
           .fatal_ctl_double  (om_fatal_ctl[om]),
           .fatal_ctl_link    (om_fatal_link[om*CENTERS+:CENTERS]),
-          .link_empty        (om_link_empty[om*CENTERS+:CENTERS]),
+          .loc_empty         (om_loc_empty[om*CENTERS*OUT_QUEUES+:CENTERS*OUT_QUEUES]),
           .fatal_count_range (om_fatal_range[om]),
           .fatal_tag_overflow(om_fatal_tag[om])
       );
@@ -923,10 +928,10 @@ module flo_top #(
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
       .cm_empty    (cm_empty),
-      .om_empty    (om_empty),
+      .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync_im),
-      .resync_cm   (resync_cm),
+      .repair_start(repair_start),
       .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
@@ -941,16 +946,13 @@ module flo_top #(
       localparam integer LOST_SOURCE = SRC_LOST + blamed;
       localparam [PORT_W-1:0] CENTER_ID = blamed;
       wire [MODULES-1:0] im_side;
-      wire [MODULES-1:0] om_side;
 
       genvar module_index;
       for (module_index = 0; module_index < MODULES; module_index = module_index + 1) begin : g_om
         assign im_side[module_index] = im_lost[module_index*CENTERS+blamed];
-        assign om_side[module_index] = om_link_empty[module_index*CENTERS+blamed];
       end
 
       assign cm_lost[blamed]  = (|im_side) || cm_side_lost[blamed];
-      assign om_empty[blamed] = &om_side;
       assign cm_fatal[blamed] = cm_fatal_range[blamed] || cm_lost[blamed];
 
       flo_err_record #(

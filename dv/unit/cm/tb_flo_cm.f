@@ -4,4 +4,5 @@ dv/bind/flo_cm_chk.sv
 dv/bind/flo_cm_bank_chk.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_cm_drop_chk.sv
+dv/bind/flo_cm_sched_inv.sv
 dv/unit/cm/tb_flo_cm.sv

@@ -48,6 +48,9 @@ module tb_flo_cm #(
   logic [MODULES*CLASS_W-1:0] drop_class;
   logic idle;
   logic fatal_range;
+  logic [MODULES*MOD_PORTS*CLASSES-1:0] om_loc_empty;
+  logic repair_start;
+  logic repaired;
 
   flo_cm #(
       .MOD_PORTS(MOD_PORTS),
@@ -80,7 +83,9 @@ module tb_flo_cm #(
       .ctl_sbe_port (ctl_sbe_port),
       .ctl_sbe_class(ctl_sbe_class),
       .s_drop       ('0),
-      .resync       (1'b0),
+      .om_loc_empty (om_loc_empty),
+      .repair_start (repair_start),
+      .repaired     (repaired),
       .drop_link    (drop_link),
       .drop_vld     (drop_vld),
       .drop_port    (drop_port),
@@ -167,6 +172,10 @@ module tb_flo_cm #(
   } om_ret_t;
   om_ret_t om_pending[MODULES][MOD_PORTS][$];
   bit hold[MODULES][MOD_PORTS][CLASSES];
+
+  // the next return of a location marked here is lost on its way
+  bit lose[MODULES][MOD_PORTS][CLASSES];
+  int lost = 0;
 
   wire read_cycle = dut.phase_reg == PHASE_READ;
 
@@ -421,6 +430,12 @@ module tb_flo_cm #(
           om_ret_t item = om_pending[om][port][index];
           if (item.due <= cycle && !hold[om][port][item.cls]) begin
             om_pending[om][port].delete(index);
+            if (lose[om][port][item.cls]) begin
+              lose[om][port][item.cls] = 1'b0;
+              om_count[om][port][item.cls][item.mc]--;
+              lost++;
+              break;
+            end
             s_ret_vld[om*MOD_PORTS+port] = 1'b1;
             s_ret_payload[(om*MOD_PORTS+port)*RET_OC_W+:RET_OC_W] = '0;
             s_ret_payload[(om*MOD_PORTS+port)*RET_OC_W+RET_OC_MC_BIT] = item.mc;
@@ -431,6 +446,47 @@ module tb_flo_cm #(
         end
       end
     end
+  endtask
+
+  // the output module holds a location's cells from arrival to return
+  task automatic drive_loc_empty();
+    for (int om = 0; om < MODULES; om++)
+      for (int port = 0; port < MOD_PORTS; port++)
+        for (int cls = 0; cls < CLASSES; cls++)
+          om_loc_empty[(om*MOD_PORTS+port)*CLASSES+cls] =
+        om_count[om][port][cls][0] == 0 && om_count[om][port][cls][1] == 0;
+  endtask
+
+  function automatic cell_t unicast_cell(int src_im, int dest, int cls, bit tracked);
+    cell_t fabric_cell = make_cell(src_im, 1'b0);
+    fabric_cell.mc = 1'b0;
+    fabric_cell.dest = dest;
+    fabric_cell.cls = cls;
+    fabric_cell.tracked = tracked;
+    return fabric_cell;
+  endfunction
+
+  // one tracked class-0 cell into each output module, from a source of its
+  // own, to a port other than the one under test
+  int probe_turn = 0;
+  task automatic class0_probe(int skip_port);
+    for (int om = 0; om < MODULES; om++) begin
+      int dest = om * MOD_PORTS + (om + probe_turn) % MOD_PORTS;
+      if (dest == skip_port) dest = om * MOD_PORTS + (om + probe_turn + 1) % MOD_PORTS;
+      if (dest != skip_port) pending[om].push_back(unicast_cell(om, dest, 0, 1'b1));
+    end
+    probe_turn++;
+  endtask
+
+  task automatic start_repair();
+    @(negedge clk);
+    sample_outputs();
+    repair_start = 1'b1;
+    drive_inputs();
+    drive_returns();
+    drive_loc_empty();
+    step();
+    repair_start = 1'b0;
   endtask
 
   // outputs are sampled at the falling edge, before the inputs are driven
@@ -508,6 +564,94 @@ module tb_flo_cm #(
     sample_outputs();
     drive_inputs();
     drive_returns();
+    drive_loc_empty();
+  endtask
+
+  // At OM_LOC_CAP 0 a lost return leaves a location at its reserved cell for
+  // good. The repair clears it without waiting for the module to empty, and
+  // class 0 elsewhere keeps its latency meanwhile.
+  task automatic repair_cap_zero();
+    int cls = CLASSES - 1;
+    int begun;
+    om_loc_cap = '0;
+    repeat (20) step();
+    lose[0][0][cls] = 1'b1;
+    for (int index = 0; index < 4; index++) pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
+    repeat (300) step();
+    if (lost != 1 || copies_due != 3) begin
+      fail($sformatf("cap 0: %0d returns lost and %0d copies held, want 1 and 3", lost, copies_due
+           ));
+    end
+    start_repair();
+    begun = cycle;
+    class0_probe(0);
+    while (!repaired && cycle < begun + 400) begin
+      step();
+      if ((cycle - begun) % 16 == 0) class0_probe(0);
+    end
+    $display("cap 0: location repaired in %0d cycles", cycle - begun);
+    if (!repaired) fail("cap 0: repair not done in 400 cycles");
+    if (cycle - begun > 40) fail("cap 0: repair of an empty location above 40 cycles");
+    while (copies_due != 0 && cycle < begun + 2000) step();
+    if (copies_due != 0) fail($sformatf("cap 0: %0d copies left after the repair", copies_due));
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("cap 0: output 0 counts not zero after the repair");
+    om_loc_cap = CAP_W'(OM_LOC_CAP_RESET);
+    repeat (20) step();
+  endtask
+
+  // A paused pair fills its class share of the OM bank. A lost return on
+  // another location of that bank is repaired while the pause lasts, and only
+  // the paused location waits for its end.
+  task automatic repair_paused_pair();
+    int cls = CLASSES - 1;
+    int begun;
+    int held;
+    hold[0][1][cls] = 1'b1;
+    for (int index = 0; index < OM_LOC_CAP_RESET + 4; index++)
+      pending[0].push_back(unicast_cell(0, 1, cls, 1'b0));
+    repeat (200) step();
+    held = copies_due;
+    lose[0][0][cls] = 1'b1;
+    pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    repeat (100) step();
+    if (lost != 2 || copies_due != held) begin
+      fail($sformatf(
+           "paused pair: %0d returns lost and %0d copies held, want 2 and %0d",
+           lost,
+           copies_due,
+           held
+           ));
+    end
+    start_repair();
+    begun = cycle;
+    for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    class0_probe(-1);
+    repeat (300) begin
+      step();
+      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+    end
+    if (repaired) fail("paused pair: repair done while the pause lasts");
+    if (dut.g_out[0].u_sched.pending_reg != 1 << (1 * CLASSES + cls)) begin
+      fail($sformatf(
+           "paused pair: locations %h under repair, want only the paused one",
+           dut.g_out[0].u_sched.pending_reg
+           ));
+    end
+    if (copies_due != held) begin
+      fail($sformatf("paused pair: %0d copies held, want %0d", copies_due, held));
+    end
+    hold[0][1][cls] = 1'b0;
+    begun = cycle;
+    while (!repaired && cycle < begun + 400) step();
+    $display("paused pair: repaired %0d cycles after the pause", cycle - begun);
+    if (!repaired) fail("paused pair: repair not done after the pause");
+    while (copies_due != 0 && cycle < begun + 2000) step();
+    if (copies_due != 0) fail($sformatf("paused pair: %0d copies left", copies_due));
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("paused pair: output 0 counts not zero after the repair");
   endtask
 
   initial begin
@@ -518,6 +662,8 @@ module tb_flo_cm #(
     s_link_ctl = '0;
     s_ret_vld = '0;
     s_ret_payload = '0;
+    om_loc_empty = '1;
+    repair_start = 1'b0;
     om_loc_cap = CAP_W'(OM_LOC_CAP_RESET);
     for (int cls = 0; cls < CLASSES; cls++) om_class_cap[cls*CAP_W+:CAP_W] = CAP_W'(OM_CLASS_SHARE);
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -548,6 +694,7 @@ module tb_flo_cm #(
       end
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
       if (cycle > TIMEOUT) begin
         fail($sformatf("timeout with %0d copies outstanding", copies_due));
         break;
@@ -606,6 +753,9 @@ module tb_flo_cm #(
     end
     if (seen_fatal != 1) fail($sformatf("drop notices %0d, want 1", seen_fatal));
 
+    repair_cap_zero();
+    repair_paused_pair();
+
     if (seen_sbe != want_sbe) fail($sformatf("single errors %0d, want %0d", seen_sbe, want_sbe));
     if (seen_dbe != want_dbe) fail($sformatf("double errors %0d, want %0d", seen_dbe, want_dbe));
     if (seen_ctl_sbe != want_ctl_sbe) begin
@@ -619,6 +769,7 @@ module tb_flo_cm #(
       if (read_cycle) offer_traffic(1'b0);
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
     end
     rst = 1'b1;
     s_link_vld = '0;
@@ -632,6 +783,7 @@ module tb_flo_cm #(
       if (read_cycle && index < CELLS / 4) offer_traffic(1'b0);
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
       if (index > TIMEOUT) begin
         fail($sformatf("timeout after reset with %0d copies outstanding", copies_due));
         break;

@@ -24,9 +24,9 @@ module tb_flo_fence;
   logic [CENTERS-1:0] cm_fatal = '0;
   logic [CENTERS-1:0] cm_lost = '0;
   logic [CENTERS-1:0] cm_empty = '0;
-  logic [CENTERS-1:0] om_empty = '0;
+  logic [CENTERS-1:0] cm_repaired;
   wire [CENTERS-1:0] resync_im;
-  wire [CENTERS-1:0] resync_cm;
+  wire [CENTERS-1:0] repair_start;
   wire [CENTERS-1:0] repair;
   wire [CENTERS-1:0] cm_enable;
   wire [CENTERS-1:0] fence_status;
@@ -47,10 +47,10 @@ module tb_flo_fence;
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
       .cm_empty    (cm_empty),
-      .om_empty    (om_empty),
+      .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync_im),
-      .resync_cm   (resync_cm),
+      .repair_start(repair_start),
       .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
@@ -58,6 +58,28 @@ module tb_flo_fence;
   );
 
   always #5 clk = ~clk;
+
+  // center module model: its OM locations are repaired LOC_CYCLES after a
+  // start, or later while loc_held keeps one of them under repair
+  localparam int LOC_CYCLES = 20;
+  logic [CENTERS-1:0] loc_held = '0;
+  int loc_wait[CENTERS];
+
+  always_ff @(posedge clk) begin
+    for (int center = 0; center < CENTERS; center++) begin
+      if (rst) begin
+        cm_repaired[center] <= 1'b1;
+        loc_wait[center] <= 0;
+      end else if (repair_start[center]) begin
+        cm_repaired[center] <= 1'b0;
+        loc_wait[center] <= LOC_CYCLES;
+      end else if (loc_wait[center] != 0) begin
+        loc_wait[center] <= loc_wait[center] - 1;
+      end else if (!loc_held[center]) begin
+        cm_repaired[center] <= 1'b1;
+      end
+    end
+  end
 
   // the request register as the register block keeps it: software writes,
   // and hardware sets win
@@ -76,7 +98,7 @@ module tb_flo_fence;
   int spared = 0;
   int refused = 0;
   int cleared_im = 0;
-  int cleared_cm = 0;
+  int starts = 0;
   int seed;
 
   always_ff @(posedge clk) begin
@@ -182,35 +204,75 @@ module tb_flo_fence;
     if (fence_req != ~CENTERS'(2)) fail($sformatf("fence_req %b after a full sweep", fence_req));
     software('0);
 
-    // a lost return: the IMs' counts are cleared once the module is empty, then its own counts
-    // once the output modules are, and a 0 written meanwhile takes effect afterwards
+    // a lost return: the OM locations are repaired first, even with the
+    // module already empty, then the IMs' counts are cleared, and a 0
+    // written meanwhile takes effect afterwards
     auto_fence = 0;
-    cm_empty = '0;
-    om_empty = '0;
+    cm_empty = '1;
+    loc_held = CENTERS'(1);
     cm_lost = CENTERS'(1);
     cycle();
     cm_lost = '0;
     if (repair != CENTERS'(1)) fail("lost return not marked for repair");
-    software(CENTERS'(1));
-    repeat (GUARD + 4) cycle();
-    if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended before the module was empty");
+    if (repair_start != '0) fail("repair started on a module in service");
+    soft_write = CENTERS'(1);
+    soft_write_vld = 1;
+    @(posedge clk);
+    #1;
+    soft_write_vld = 0;
+    repeat (GUARD + 40) begin
+      if (repair_start[0]) starts++;
+      if (resync_im[0]) cleared_im++;
+      cycle();
+    end
+    if (starts != 1) fail($sformatf("%0d repair starts, want 1", starts));
+    if (cleared_im != 0) fail("IM counts cleared before the OM locations were repaired");
+    if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended early");
     software('0);
     repeat (3) cycle();
     if (draining != CENTERS'(1) || cm_enable[0]) fail("repair cut short by a 0 request");
-    cm_empty = '1;
-    repeat (40) begin
+
+    // another loss restarts the OM locations
+    cm_lost = CENTERS'(1);
+    cycle();
+    cm_lost = '0;
+    repeat (5) begin
+      if (repair_start[0]) starts++;
+      cycle();
+    end
+    if (starts != 2) fail($sformatf("%0d repair starts after a second loss, want 2", starts));
+    loc_held = '0;
+    repeat (LOC_CYCLES + GUARD + 20) begin
       if (resync_im[0]) cleared_im++;
-      if (resync_cm[0]) cleared_cm++;
       cycle();
     end
-    if (cleared_im != 1 || cleared_cm != 0) fail($sformatf("IM clears %0d, CM clears %0d before the OMs were empty", cleared_im, cleared_cm));
-    om_empty = '1;
-    repeat (40) begin
-      if (resync_cm[0]) cleared_cm++;
-      cycle();
-    end
-    if (cleared_cm != 1 || repair != '0) fail("CM counts not cleared once");
+    if (cleared_im != 1 || repair != '0) fail($sformatf("IM counts cleared %0d times", cleared_im));
     if (cm_enable != '1 || draining != '0) fail("module not back in service after the repair");
+
+    // a loss while the IMs' counts wait for the module to empty starts the
+    // OM locations again
+    cm_empty = '0;
+    software(CENTERS'(4));
+    cm_lost = CENTERS'(4);
+    cycle();
+    cm_lost = '0;
+    repeat (LOC_CYCLES + 5) cycle();
+    cm_lost = CENTERS'(4);
+    cycle();
+    cm_lost = '0;
+    if (!repair_start[2] && cm_repaired[2]) fail("no restart for a loss during the drain");
+    cm_empty   = '1;
+    cleared_im = 0;
+    repeat (LOC_CYCLES + GUARD + 20) begin
+      if (resync_im[2]) begin
+        cleared_im++;
+        if (loc_wait[2] != 0 || !cm_repaired[2]) fail("IM counts cleared before the restart ended");
+      end
+      cycle();
+    end
+    if (cleared_im != 1 || fence_status != CENTERS'(4)) fail("repair after a restart not done");
+    software('0);
+    cycle();
 
     // a lost return on a module being drained, whose IM counts never reach zero
     cm_idle = '0;
@@ -219,8 +281,9 @@ module tb_flo_fence;
     cm_lost = CENTERS'(2);
     cycle();
     cm_lost = '0;
-    repeat (GUARD + 40) cycle();
-    if (fence_status != CENTERS'(2) || repair != '0) fail("drain did not complete through the repair");
+    repeat (LOC_CYCLES + GUARD + 40) cycle();
+    if (fence_status != CENTERS'(2) || repair != '0)
+      fail("drain did not complete through the repair");
     software('0);
     cm_idle = '1;
     cycle();
@@ -242,6 +305,11 @@ module tb_flo_fence;
           cm_idle[bit_index] = $urandom_range(0, 3) != 0;
         end
       end
+      if ($urandom_range(0, 63) == 0) cm_lost[$urandom_range(0, CENTERS-1)] = 1'b1;
+      if ($urandom_range(0, 15) == 0) cm_empty[$urandom_range(0, CENTERS-1)] ^= 1'b1;
+      if ($urandom_range(0, 15) == 0) loc_held[$urandom_range(0, CENTERS-1)] ^= 1'b1;
+      if (repair_start != '0) starts++;
+      if (resync_im != '0) cleared_im++;
       if (step == RANDOM_CYCLES / 2) begin
         rst = 1;
         cycle();
@@ -251,13 +319,14 @@ module tb_flo_fence;
       #1;
       soft_write_vld = 0;
       cm_fatal = '0;
+      cm_lost = '0;
     end
     repeat (3) cycle();
 
     $display(
-        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d errors",
-        autos, spared, refused, errors);
-    if (autos == 0 || spared == 0 || refused == 0) fail("a case did not run");
+        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d repair starts, %0d IM clears, %0d errors",
+        autos, spared, refused, starts, cleared_im, errors);
+    if (autos == 0 || spared == 0 || refused == 0 || cleared_im < 3) fail("a case did not run");
     if (errors != 0) $fatal(1, "FAIL tb_flo_fence");
     $display("PASS tb_flo_fence");
     $finish;

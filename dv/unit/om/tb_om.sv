@@ -70,6 +70,7 @@ module tb_om #(
   wire fatal_ctl_double;
   wire fatal_count_range;
   wire fatal_tag_overflow;
+  wire [CENTERS*MOD_PORTS*CLASSES-1:0] loc_empty;
 
   wire [511:0] matrix_rows;
 
@@ -111,6 +112,7 @@ module tb_om #(
       .ecc_sbe_vld       (ecc_sbe_vld),
       .ecc_dbe_vld       (ecc_dbe_vld),
       .fatal_ctl_double  (fatal_ctl_double),
+      .loc_empty         (loc_empty),
       .fatal_count_range (fatal_count_range),
       .fatal_tag_overflow(fatal_tag_overflow)
   );
@@ -120,6 +122,8 @@ module tb_om #(
   Deq pending_ret[MOD_PORTS][$];
   Deq pending_rd[MOD_PORTS][$];
   int held[CENTERS][MOD_PORTS][CLASSES][2];
+  bit none_held_reg[CENTERS][MOD_PORTS][CLASSES];
+  int loc_checks = 0;
   int sent_beat1[CENTERS];
   Cell on_link[CENTERS];
   longint link_beat1_cycle[CENTERS];
@@ -454,6 +458,39 @@ module tb_om #(
       expect_fatal_ctl--;
     end
     if (probe_send >= 0 && latency_head < 0 && (|head_vld)) latency_head = int'(cycle - probe_send);
+
+    // a location reads empty from the cycle after its last cell left until
+    // its next cell is stored
+    for (int center = 0; center < CENTERS; center++) begin
+      for (int port = 0; port < MOD_PORTS; port++) begin
+        for (int class_id = 0; class_id < CLASSES; class_id++) begin
+          automatic int index = (center * MOD_PORTS + port) * CLASSES + class_id;
+          automatic bit stored = 1'b0;
+          automatic
+          bit
+          none_held = held[center][port][class_id][0] == 0 && held[center][port][class_id][1] == 0;
+          foreach (waiting[port][class_id][entry]) begin
+            if (waiting[port][class_id][entry].center == center &&
+                waiting[port][class_id][entry].write_cycle + 2 <= cycle)
+              stored = 1'b1;
+          end
+          if (stored) begin
+            check(!loc_empty[index], $sformatf(
+                  "center %0d port %0d class %0d: empty with a cell stored", center, port, class_id
+                  ));
+            loc_checks++;
+          end
+          if (none_held && none_held_reg[center][port][class_id]) begin
+            check(
+                loc_empty[index], $sformatf(
+                "center %0d port %0d class %0d: not empty with no cell held", center, port, class_id
+                ));
+            loc_checks++;
+          end
+          none_held_reg[center][port][class_id] = none_held;
+        end
+      end
+    end
     check(!fatal_count_range, "bank overflow reported");
     check(!fatal_tag_overflow, "tag fifo overflow reported");
   endtask
@@ -682,8 +719,10 @@ module tb_om #(
     drain("reset in traffic");
 
     $display(
-        "tb_om: sent %0d, read %0d, dropped %0d, single %0d, double %0d, link single %0d, checks %0d",
-        cells_sent, cells_read, cells_dropped, sbe_seen, dbe_seen, link_sbe_seen, checks);
+        "tb_om: sent %0d, read %0d, dropped %0d, single %0d, double %0d, link single %0d, checks %0d, location checks %0d",
+        cells_sent, cells_read, cells_dropped, sbe_seen, dbe_seen, link_sbe_seen, checks,
+        loc_checks);
+    check(loc_checks > 0, "location empty reports not checked");
     if (errors == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
     if (errors != 0) $fatal(1, "tb_om: %0d errors", errors);
