@@ -19,7 +19,7 @@ module fv_fence #(
     input logic auto_fence,
     input logic [CENTERS-1:0] cm_fatal,
     input logic [CENTERS-1:0] lost_elsewhere,
-    input logic [CENTERS-1:0] om_empty,
+    input logic [CENTERS-1:0] cm_repaired,
     input logic [CENTERS-1:0] cm_empty,
     input logic [CENTERS*MODULES-1:0] enter,
     input logic [CENTERS*MODULES-1:0] leave,
@@ -97,10 +97,10 @@ module fv_fence #(
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
       .cm_empty    (cm_empty),
-      .om_empty    (om_empty),
+      .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync),
-      .resync_cm   (),
+      .repair_start(),
       .repair      (repair),
       .fence_status(),
       .draining    (),
@@ -289,8 +289,9 @@ module fv_fence #(
   // fence state against the model
   localparam int DRAIN = 1;
   localparam int FENCED = 2;
-  localparam int CLEAR_IM = 3;
-  localparam int CLEAR_CM = 4;
+  localparam int REPAIR = 3;
+  localparam int RESYNC = 4;
+  localparam int DONE = 5;
 
   for (genvar j = 0; j < CENTERS; j++) begin : g_fence
     wire [2:0] state = u_fence.g_center[j].state_reg;
@@ -317,19 +318,22 @@ module fv_fence #(
     always_comb begin
       if (!rst) begin
         if (COUNTS) h_copies : assert (copies_ok == '1);
-        h_state : assert (state <= CLEAR_CM && guard <= GUARD && settle <= SETTLE);
+        h_state : assert (state <= DONE && guard <= GUARD && settle <= SETTLE);
         h_lag : assert (lag_reg[j] != 0);
         if (state == 0) h_service : assert (guard == 0 || lag_reg[j] >= guard + 2 || lag_reg[j] == LAG_MAX);
         if (quiet_reg[j]) h_quiet : assert (stored[j] == '0 && returning[j][0] == '0);
-        if (state == DRAIN) begin
+        if (state == DRAIN || state == REPAIR || state == RESYNC) begin
           h_drain_lag : assert (lag[j] >= guard + 2 || lag[j] == LAG_MAX);
+        end
+        if (state != RESYNC) h_settle_zero : assert (settle == 0);
+        if (state == RESYNC) begin
           if (settle != 0) h_settle : assert (guard == GUARD && transit[j] == '0 && stored[j] == '0);
           if (settle >= RET_LAT) h_settle_returns : assert (returning[j] == '0);
         end
-        if (state == FENCED || state == CLEAR_IM || state == CLEAR_CM) begin
+        if (state == FENCED || state == DONE) begin
           h_fenced_lag : assert (guard == GUARD && lag[j] >= GUARD + 2);
         end
-        if (state == CLEAR_IM || state == CLEAR_CM) h_cleared : assert (empty);
+        if (state == DONE) h_cleared : assert (empty);
       end
     end
   end

@@ -38,6 +38,7 @@ module flo_fence #(
   localparam [2:0] STATE_FENCED = 3'd2;
   localparam [2:0] STATE_REPAIR = 3'd3;
   localparam [2:0] STATE_RESYNC = 3'd4;
+  localparam [2:0] STATE_DONE = 3'd5;
 
   reg  [CENTERS-1:0] fatal_reg;
   wire [CENTERS-1:0] in_service;
@@ -128,11 +129,22 @@ module flo_fence #(
               settle_next = settled ? settle_reg : settle_reg + 1'b1;
             end
             if (cm_lost[center]) begin
+              state_next  = STATE_REPAIR;
+              settle_next = {SETTLE_W{1'b0}};
+              start       = 1'b1;
+            end else if (settled) begin
+              state_next  = STATE_DONE;
+              settle_next = {SETTLE_W{1'b0}};
+              clear_im    = 1'b1;
+            end
+          end
+          // one more cycle out of service while the credit blocks clear
+          STATE_DONE: begin
+            if (cm_lost[center]) begin
               state_next = STATE_REPAIR;
               start = 1'b1;
-            end else if (settled) begin
+            end else begin
               state_next = fence_req[center] ? STATE_FENCED : STATE_SERVICE;
-              clear_im   = 1'b1;
             end
           end
           default: begin
