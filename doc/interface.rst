@@ -454,17 +454,19 @@ of one (output module o, port, class) that o holds from k. The repair starts
 as soon as k is draining, and each OM location of k is repaired on its own:
 
 #. k stops sending cells of the location to o. A multicast cell with a member
-   port whose location is under repair waits as well.
+   port whose location is under repair waits as well, and so do the
+   multicast cells of its class behind it in k for o.
 #. Once o has held no cell of the location from k for 12 cycles in a row,
    which covers the cells still on the link and the returns and drop notices
    still on their way back, k clears its count of the location.
 #. k sends cells of the location again.
 
 Every other location of k is served as before, class 0 included, and only
-the cells of a location under repair are held in k. The repair of a location
-whose port is not paused ends 12 cycles after its last cell in o has left. The repair of a location held by a paused pair waits until the
-pause ends or the port is flushed, and the cells of that location held in k
-wait as long. No other location waits for it.
+the cells of a location under repair are held in k. A location whose port is
+not paused is sent cells again at most 16 cycles after its last cell has left
+o. The repair of a location held by a paused pair waits until the pause ends
+or the port is flushed, and the cells of that location held in k wait as
+long. No other location waits for it.
 
 When every OM location of k is repaired, k drains as for a fence. Once k has
 been draining for the guard interval (17 cycles) and reports its banks and
@@ -899,9 +901,30 @@ register and every dispatcher's grant stage and the report to come back, and the
 declares j fenced when every dispatcher reports idle. A new request restarts
 the wait. Each center module reports its fatal errors to ``flo_fence`` as a
 pulse, together with the OM input links from it: a control error or a
-counter out of range in CM j, and a control error at any OM input from CM j. A pin is released only by a return from the center module, never
-when the cell is sent, and a fenced center module keeps taking returns from
-the output modules.
+counter out of range in CM j, and a control error at any OM input from CM j.
+A pin is released only by a return from the center module, never when the
+cell is sent, and a fenced center module keeps taking returns from the
+output modules.
+
+The repair after a lost return uses three more signals. The sequence is the
+one under Lost returns.
+
+====================  ====================  ========================================================
+Signal                Direction             Meaning
+====================  ====================  ========================================================
+``loc_empty``         OM to CM              per (CM j, port, class), OM o holds no cell of that
+                                            location from j, registered
+``repair_start``      fence unit to CM      one-cycle pulse, every OM location of CM j is under
+                                            repair from the next cycle, also one already repaired
+``repaired``          CM to fence unit      registered, no OM location of CM j is under repair, 0
+                                            from the cycle after ``repair_start``
+====================  ====================  ========================================================
+
+The fence unit pulses ``repair_start[j]`` when module j under repair first
+drains, or leaves ``FENCE_STATUS`` for the repair, and again for every loss
+blamed on j until the IMs' counts toward j are cleared. It asserts
+``resync`` to the IMs only after ``repaired[j]`` has been 1 since the last
+pulse, and keeps j out of service for one more cycle after it.
 
 OM and egress
 ~~~~~~~~~~~~~

@@ -10,6 +10,9 @@ module fv_cm_sched #(
     input logic [MOD_PORTS-1:0] ret_vld,
     input logic [MOD_PORTS-1:0] ret_mc,
     input logic [MOD_PORTS-1:0] ret_class,
+    input logic [MOD_PORTS-1:0] ret_lost,
+    input logic repair_start,
+    input logic [MOD_PORTS*CLASSES-1:0] loc_empty,
     input logic [8:0] loc_cap_choice,
     input logic [CLASSES*9-1:0] class_cap_choice
 );
@@ -67,12 +70,12 @@ module fv_cm_sched #(
       .read_cycle   (read_cycle),
       .nonempty     (nonempty),
       .mc_head_map  (mc_head_map),
-      .s_ret_vld    (ret_vld),
+      .s_ret_vld    (ret_vld & ~ret_lost),
       .s_ret_payload(ret_payload),
       .loc_cap      (loc_cap),
       .class_cap    (class_cap),
-      .loc_empty    ({(MOD_PORTS * CLASSES) {1'b1}}),
-      .repair_start (1'b0),
+      .loc_empty    (loc_empty),
+      .repair_start (repair_start),
       .repaired     (),
       .pick_vld     (pick_vld),
       .pick_bank    (pick_bank),
@@ -90,6 +93,11 @@ module fv_cm_sched #(
   logic [OM_LOCS-1:0] uc_pending;
   logic [OM_LOCS-1:0] mc_pending;
   logic [MOD_PORTS-1:0] members;
+
+  // returns lost on their way, by which each count exceeds its cells until
+  // the location is repaired
+  logic [COUNT_W:0] uc_wrong[OM_LOCS];
+  logic [COUNT_W:0] mc_wrong[OM_LOCS];
 
   assign members = map_reg[(pick_bank*CLASSES+pick_class)*MOD_PORTS+:MOD_PORTS];
 
@@ -109,20 +117,39 @@ module fv_cm_sched #(
       for (int p = 0; p < CLASSES; p++) begin
         automatic int l = k * CLASSES + p;
         automatic logic back = ret_vld[k] && ret_class[k] == p;
+        automatic logic lost = back && ret_lost[k];
         if (rst) begin
           uc_cells[l] <= '0;
           mc_cells[l] <= '0;
+          uc_wrong[l] <= '0;
+          mc_wrong[l] <= '0;
         end else begin
           uc_cells[l] <= uc_cells[l] + uc_pending[l] - (back && !ret_mc[k]);
           mc_cells[l] <= mc_cells[l] + mc_pending[l] - (back && ret_mc[k]);
+          if (u_sched.loc_clear[l]) begin
+            uc_wrong[l] <= '0;
+            mc_wrong[l] <= '0;
+          end else begin
+            uc_wrong[l] <= uc_wrong[l] + (lost && !ret_mc[k]);
+            mc_wrong[l] <= mc_wrong[l] + (lost && ret_mc[k]);
+          end
         end
       end
     end
   end
 
-  // an output-module port returns only cells it holds, one per cycle
+  // An output-module port returns only cells it holds, one per cycle, and
+  // reports a location empty only with none of its cells held or on the way.
+  // The link and return latencies that the settling window covers are left
+  // out, so this checks the accounting of the repair, not its window.
   always_comb begin
+    for (int l = 0; l < OM_LOCS; l++) begin
+      if (loc_empty[l]) begin
+        assume (uc_cells[l] + uc_pending[l] == 0 && mc_cells[l] + mc_pending[l] == 0);
+      end
+    end
     for (int k = 0; k < MOD_PORTS; k++) begin
+      if (!ret_vld[k]) assume (!ret_lost[k]);
       if (ret_vld[k]) begin
         if (ret_mc[k]) assume (mc_cells[k*CLASSES+ret_class[k]] != '0);
         else assume (uc_cells[k*CLASSES+ret_class[k]] != '0);
@@ -138,8 +165,8 @@ module fv_cm_sched #(
     always_comb begin
       pool = 0;
       for (int p = 0; p < CLASSES; p++) begin
-        automatic int uc = uc_cells[k*CLASSES+p] + uc_pending[k*CLASSES+p];
-        automatic int mc = mc_cells[k*CLASSES+p] + mc_pending[k*CLASSES+p];
+        automatic int uc = uc_cells[k*CLASSES+p] + uc_pending[k*CLASSES+p] + uc_wrong[k*CLASSES+p];
+        automatic int mc = mc_cells[k*CLASSES+p] + mc_pending[k*CLASSES+p] + mc_wrong[k*CLASSES+p];
         class_pool[p] = (uc > 1 ? uc - 1 : 0) + (mc > 1 ? mc - 1 : 0);
         pool += class_pool[p];
       end
@@ -150,11 +177,11 @@ module fv_cm_sched #(
       always_comb begin
         if (!rst) begin
           a_uc_count : assert (u_sched.uc_count_reg[L*COUNT_W+:COUNT_W]
-              == uc_cells[L] + uc_pending[L]);
+              == uc_cells[L] + uc_pending[L] + uc_wrong[L]);
           a_mc_count : assert (u_sched.mc_count_reg[L*COUNT_W+:COUNT_W]
-              == mc_cells[L] + mc_pending[L]);
-          a_uc_room : assert (uc_cells[L] + uc_pending[L] <= 1 + u_sched.loc_limit);
-          a_mc_room : assert (mc_cells[L] + mc_pending[L] <= 1 + u_sched.loc_limit);
+              == mc_cells[L] + mc_pending[L] + mc_wrong[L]);
+          a_uc_room : assert (uc_cells[L] + uc_pending[L] + uc_wrong[L] <= 1 + u_sched.loc_limit);
+          a_mc_room : assert (mc_cells[L] + mc_pending[L] + mc_wrong[L] <= 1 + u_sched.loc_limit);
           a_class_pool : assert (class_pool[p] <= u_sched.class_limit[p*CAP_W+:CAP_W]);
         end
       end
@@ -170,8 +197,8 @@ module fv_cm_sched #(
         a_pool_reg : assert (u_sched.pool_used_reg[k*POOL_W+:POOL_W] == pool);
         for (int p = 0; p < CLASSES; p++) begin
           automatic int l = k * CLASSES + p;
-          automatic int uc = uc_cells[l] + uc_pending[l];
-          automatic int mc = mc_cells[l] + mc_pending[l];
+          automatic int uc = uc_cells[l] + uc_pending[l] + uc_wrong[l];
+          automatic int mc = mc_cells[l] + mc_pending[l] + mc_wrong[l];
           automatic logic shared_room = pool < OM_POOL && class_pool[p] < u_sched.class_limit[p*CAP_W+:CAP_W];
           assert (u_sched.class_used_reg[l*CLASS_COUNT_W+:CLASS_COUNT_W] == class_pool[p]);
           assert (u_sched.uc_room_reg[l] == (uc == 0 || (shared_room && uc < u_sched.loc_limit + 1)));
@@ -183,6 +210,22 @@ module fv_cm_sched #(
 
   always_comb begin
     if (!rst) a_no_range : assert (!fatal_range);
+  end
+
+  // a location under repair takes no cell, and is cleared with none held
+  for (genvar l = 0; l < OM_LOCS; l++) begin : g_repair
+    wire [3:0] settle = u_sched.settle_reg[l*4+:4];
+    always_comb begin
+      if (!rst) begin
+        a_repair_stopped : assert (!u_sched.pending_reg[l] || (!u_sched.uc_charge[l] && !u_sched.mc_charge[l]));
+        if (u_sched.pending_reg[l] && settle >= 2) begin
+          a_repair_empty : assert (uc_cells[l] + uc_pending[l] == 0 && mc_cells[l] + mc_pending[l] == 0);
+        end
+        if (!u_sched.pending_reg[l]) h_settle_idle : assert (settle == 0);
+        h_settle_range : assert (settle <= 12);
+        c_repair_lost : cover (u_sched.loc_clear[l] && uc_wrong[l] != 0);
+      end
+    end
   end
 
   // progress: a class-0 request that stays eligible is picked within REQS read cycles

@@ -468,7 +468,8 @@ module flo_cm_sched (
       loc_empty_reg <= loc_empty;
       pending_reg   <= repair_start ? {OM_LOCS{1'b1}} : (pending_reg & ~loc_clear);
       for (settle_loc = 0; settle_loc < OM_LOCS; settle_loc = settle_loc + 1) begin
-        if (repair_start || !pending_reg[settle_loc] || !loc_empty_reg[settle_loc]) begin
+        if (repair_start || loc_clear[settle_loc] || !pending_reg[settle_loc] ||
+            !loc_empty_reg[settle_loc]) begin
           settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] <= {LOC_SETTLE_W{1'b0}};
         end else if (settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] != SETTLE_DONE) begin
           settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] <=
