@@ -5,7 +5,7 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the seventeen properties that ``make formal`` checks, the dispatcher's two
+the eighteen properties that ``make formal`` checks, the dispatcher's two
 class-0 bounds fail as listed known issues, five are proved only to a bound,
 and ``make formal-induct`` proves three of those five without a bound: the
 OM bank's and the dispatcher's two. Each unit has a harness in
@@ -68,7 +68,11 @@ exceeds one reserved cell plus ``CM_LOC_CAP``. The pool and per-class pool
 counts of every CM bank equal the sum of ``max(0, k - 1)`` over its locations
 and stay within the pool and the class caps. At the CM to OM boundary the same
 holds for the counts that each CM output scheduler keeps of the OM locations
-of its (CM, port) banks, with the OM caps.
+of its (CM, port) banks, with the OM caps. After a lost return a count
+exceeds its cells by the returns lost, until the location's repair clears
+it. The scheduler picks no cell for a location under repair, clears it only
+with none of its cells held or on the way, and then takes exactly that
+location's pool cells off its bank and class counts.
 
 One center module per queue. For every IM queue, the copies granted and not
 returned sit in one CM only, that CM is the queue's pinned CM, and the
@@ -109,7 +113,8 @@ across resynchronizations it rests on ``a_load`` of the twin.
 
 The fence asserts the resynchronization of j only when j is drained. In that
 cycle no copy of the input module is on a link toward j, in j or on the
-return network, and j gets no charge and sends no return. The fence waits
+return network, and j gets no charge and sends no return. The fence first
+waits for the CM to report every OM location of j repaired, then for
 ``GUARD`` (17) cycles with j disabled, which covers the charges and link
 cells still in flight, and then ``SETTLE`` (12) cycles of j reported empty,
 which cover the returns. This is the condition that the two count proofs
@@ -216,8 +221,9 @@ Property                  Scope          Abstraction   Engine           Depth   
 ========================  =============  ============  ===============  =================  ======  ======  =====
 IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    900 s
 one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    900 s
-CM to OM credits          flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    25 s    120 s
+CM to OM credits, repair  flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    5 s     120 s
+OM location repaired      flo_cm_sched   1, 2, 4       smtbmc yices     cover, 24          pass    7 s     600 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    5 s     120 s
 class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    900 s
 bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    900 s
 DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    900 s
@@ -228,7 +234,7 @@ in-flight across resync   flo_im_queue   1, 12         smtbmc bitwuzla  k-induct
 CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded, 12        pass    68 s    900 s
 IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    900 s
 OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   900 s
-drained at resync         flo_fence      1, 14         smtbmc bitwuzla  k-induction, 1     pass    5 s     120 s
+drained at resync         flo_fence      1, 14         smtbmc bitwuzla  k-induction, 1     pass    1 s     120 s
 class-0 grant, any        flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 18        fail    31 s    300 s
 class-0 grant, pinned     flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 20        fail    49 s    300 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
@@ -264,8 +270,8 @@ one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass  
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 CM bank groups 0, 1, 3     flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
 IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  undecided, bounded 15   over 1,800 s
-fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    197 s
-fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     130 s
+fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    101 s
+fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     32 s
 =========================  ============  ===============  ==============  ======================  ===========
 
 ``fence_counts`` proves the fence and the credit counts in one slice
@@ -277,14 +283,16 @@ a resynchronization after a lost return is reached, in cycle 33, so the
 drained condition is not met vacuously. Both ran alone, and each has a limit
 of five times its time or more. Since the credit block registers the
 ``resync`` request, the slice clears its shadow counts a cycle later as well
-and asserts that the module is still drained in that cycle. It passed so in
-197 s beside a synthesis run. The dispatcher's induction keeps the registered
+and asserts that the module is still drained in that cycle, which the
+cycle the fence keeps the module out of service after the clear ensures.
+With the repair of the OM locations ahead of the clear, it passed in 101 s
+and ``fence_reach`` in 32 s, the two side by side. The dispatcher's induction keeps the registered
 request clear as part of its count group, because its harness never
 resynchronizes.
 
 ``make formal-induct`` runs its jobs one after another. Those that pass took
-about 43 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
-fence 197 and 130 s). The CM bank's and the IM store's inductions do not
+about 40 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
+fence 101 and 32 s). The CM bank's and the IM store's inductions do not
 pass and are listed in ``dv/formal/known_issues.txt``. The CM bank's address
 group and the four groups of the IM store run to their limit of 30 minutes
 each (the IM store with about 6 GB), and ``induct/im_disp_reach`` reached
@@ -376,7 +384,14 @@ Abstractions
    returns than the links and banks can produce.
 4. The scheduler's bank occupancy bits and multicast member maps are free
    inputs. Each OM port returns at most one cell per cycle and only cells it
-   holds.
+   holds, and a return may be lost, which takes the cell out of the OM
+   without reaching the scheduler. ``repair_start`` is free, and the OM
+   reports a location empty only while none of its cells is held or on the
+   way. The link and return latencies that the 12-cycle window of a location
+   covers are therefore left out, and the job checks the accounting of the
+   repair, not its window. ``a_repair_quiet`` of ``flo_cm_sched_inv`` checks
+   the window in simulation: no return reaches a location under repair once
+   it has read empty for 8 cycles.
 5. Cell data is reduced to an identifier: a one-bit tag that marks one
    watched cell among cells tagged zero, or in the CM bank the address that
    the watched cell was written to.
@@ -430,8 +445,8 @@ Abstractions
     return raises ``cm_lost`` of j in that cycle. The module reports itself
     empty (``cm_empty``) only in the cycle after one in which nothing of the
     input module was stored in it, arriving or leaving. Fence requests,
-    ``AUTO_FENCE``, the fatal and idle flags, ``om_empty`` and losses
-    elsewhere are free. Drop notices are not modelled. The two latencies
+    ``AUTO_FENCE``, the fatal and idle flags, the CM's ``repaired`` flag
+    and losses elsewhere are free. Drop notices are not modelled. The two latencies
     are checked at every charge and link cell by ``a_charge_lag`` and
     ``a_enter_lag`` of ``flo_fence_inv``.
 15. The order harness drives ``flo_top`` with free input beats, free
@@ -631,6 +646,54 @@ leaves to be one that entered after every cell of its flow that left before
 it. Cells dropped on the way are skipped, so the check needs the words of a
 flow to be distinct, which the reference model's cell identifiers are.
 
+Protocol models
+---------------
+
+``make model`` checks the message protocols with rumur, outside CI, besides
+the dispatcher pipeline model of the architecture manual. Each model is run
+with one thread and a memory limit of 3 GB.
+
+==============  =================================================  ==============  ======  =====
+Model           Size                                               States          Result  Time
+==============  =================================================  ==============  ======  =====
+``protocol.m``  one IM with two inputs, two CMs, one OM port, one  680,763         pass    39 s
+                class, three software actions, no fault
+``repair.m``    one CM under repair, one OM port with two          699,188         pass    9 s
+                classes, three faults, three software actions
+==============  =================================================  ==============  ======  =====
+
+``protocol.m`` checks pins, credits and the fence without faults:
+exclusive occupancy, the in-flight counts, the credits at both boundaries,
+that no granted cell is lost or duplicated, the order of a queue, that a
+fenced module has nothing in flight, and that the fabric can always drain.
+
+``repair.m`` checks the repair after a lost return. It holds CM k, the IM
+that feeds it and one OM port with two classes, so two OM locations that
+share the port's bank pool of one cell, each with a cap of one pool cell. A
+fault is a cell dropped on the link into the OM with its drop notice, a lost
+OM-to-CM return or drop notice, or a lost CM-to-IM return, and a loss during
+a repair starts it again. Software may request and clear the fence at any
+time. Location 0 may be paused, and its pause ends only once location 1 is
+not under repair. The model checks that every count exceeds its cells by
+exactly the returns lost since it was last cleared, that a wrong count is
+under repair, that no cell reaches a full OM location or pool and no return
+a count of zero, and that the IMs' counts are cleared only with nothing of k
+in a bank, on a link or on the way back. It also checks that from every
+state location 1 can leave its repair while location 0 stays paused, and
+that a repair that has started can always end. With the earlier order, in
+which the CM's OM counts were cleared only once k was empty, the same model
+finds a deadlock after 37,614 states: a location whose count is one too high
+never sends its last cell.
+
+``repair.m`` leaves out the order of cells (``protocol.m`` checks it),
+multicast, the other CMs and their traffic, the automatic fence and the last
+module in service, the drop notices from CM to IM, the hold rule and reset.
+Its time is abstracted. The 12-cycle window of a location is modelled as the
+location having no cell on the link and no return or notice on the way
+back, which the fixed latencies give (abstraction 4). The guard interval and
+the settling of the IMs' counts are modelled as nothing of k being left in a
+bank, on a link or on the way back.
+
 Not proved
 ----------
 
@@ -669,6 +732,8 @@ The fence is proved to resynchronize only a drained module under the
 latencies of abstraction 14, which the top-level tests check at every charge
 and link cell (``flo_fence_inv``) but no proof derives from the dispatcher
 and the IM store. Drop notices, which also return credit, are left out of
-that model. The repair of the CM to OM counts (``resync_cm``) is in no proof,
-and the in-flight counts of ``flo_im_queue`` are cleared by composition of
-two proofs rather than in one slice with the fence.
+that model. The repair of the CM to OM counts is proved in the CM scheduler
+alone, without the link and return latencies that its window covers
+(abstraction 4), and the fence takes the CM's ``repaired`` flag as free, so
+no proof joins the two. The in-flight counts of ``flo_im_queue`` are cleared
+by composition of two proofs rather than in one slice with the fence.

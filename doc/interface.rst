@@ -461,12 +461,13 @@ as soon as k is draining, and each OM location of k is repaired on its own:
    still on their way back, k clears its count of the location.
 #. k sends cells of the location again.
 
-Every other location of k is served as before, class 0 included, and only
-the cells of a location under repair are held in k. A location whose port is
-not paused is sent cells again at most 16 cycles after its last cell has left
-o. The repair of a location held by a paused pair waits until the pause ends
-or the port is flushed, and the cells of that location held in k wait as
-long. No other location waits for it.
+Each location is held only for its own repair. A location whose port is not
+paused is sent cells again at most 16 cycles after its last cell has left o,
+or after the repair starts if o holds none of its cells, so a class-0 cell
+in k waits at most that much longer than usual. The repair of a location
+held by a paused pair waits until the pause ends or the port is flushed, and
+the cells of that location held in k wait as long. No other location waits
+for it.
 
 When every OM location of k is repaired, k drains as for a fence. Once k has
 been draining for the guard interval (17 cycles) and reports its banks and

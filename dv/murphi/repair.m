@@ -3,8 +3,9 @@
 -- the port's bank pool. Location 0 may be paused, and its pause ends only
 -- once location 1 is not under repair, so location 1 must never wait for it.
 -- Location 1 is never paused.
--- One fault is allowed: a cell dropped on the CM to OM link with its drop
--- notice, a lost OM to CM return or drop notice, or a lost CM to IM return.
+-- Up to three faults are allowed, each a cell dropped on the CM to OM link
+-- with its drop notice, a lost OM to CM return or drop notice, or a lost CM to
+-- IM return, so a loss can restart a repair under way.
 --
 -- The input link and the CM bank are one count per location, and the CM to OM
 -- link, the returns and the notices are counts per location, so order is not
@@ -16,17 +17,18 @@ const
   LOCS: 2;
   LOC_CAP: 1;
   POOL: 1;
-  CM_CAP: 1;
-  FAULTS: 1;
-  BUDGET: 2;
+  CM_CAP: 2;
+  FAULTS: 3;
+  BUDGET: 3;
   OM_MAX: 1 + LOC_CAP;
 
 type
   loc_t: 0..LOCS-1;
   cm_count_t: 0..CM_CAP;
   om_count_t: 0..OM_MAX;
-  credit_t: 0..OM_MAX + 1;
-  im_count_t: 0..LOCS * CM_CAP + 1;
+  credit_t: 0..OM_MAX + FAULTS;
+  im_count_t: 0..LOCS * CM_CAP + FAULTS;
+  wrong_t: 0..FAULTS;
   fence_t: enum { SERVICE, DRAIN, FENCED, REPAIR, RESYNC };
 
 var
@@ -53,9 +55,9 @@ var
   budget: 0..BUDGET;
   faults: 0..FAULTS;
 
-  -- checker state: a count that lost a return since it was last cleared
-  om_wrong: array [loc_t] of boolean;
-  im_wrong: boolean;
+  -- checker state: returns lost since a count was last cleared
+  om_wrong: array [loc_t] of wrong_t;
+  im_wrong: wrong_t;
 
 function pool_used(): 0..LOCS * OM_MAX;
 var n: 0..LOCS * OM_MAX;
@@ -191,7 +193,7 @@ ruleset l: loc_t do
   ==>
   begin
     ret_oc[l] := ret_oc[l] - 1;
-    om_wrong[l] := true;
+    om_wrong[l] := om_wrong[l] + 1;
     lose();
   end;
 
@@ -211,7 +213,7 @@ ruleset l: loc_t do
   ==>
   begin
     notice[l] := notice[l] - 1;
-    om_wrong[l] := true;
+    om_wrong[l] := om_wrong[l] + 1;
     lose();
   end;
 
@@ -222,7 +224,7 @@ ruleset l: loc_t do
   begin
     pending[l] := false;
     om_count[l] := 0;
-    om_wrong[l] := false;
+    om_wrong[l] := 0;
   end;
 end;
 
@@ -256,7 +258,7 @@ rule "lose im return"
 ==>
 begin
   ret_ci := ret_ci - 1;
-  im_wrong := true;
+  im_wrong := im_wrong + 1;
   lose();
 end;
 
@@ -325,7 +327,7 @@ begin
     error "input module count cleared with cells or returns in flight";
   end;
   im_used := 0;
-  im_wrong := false;
+  im_wrong := 0;
   repair := false;
   if fence_req then
     state := FENCED;
@@ -346,10 +348,10 @@ begin
     om_cells[l] := 0;
     ret_oc[l] := 0;
     notice[l] := 0;
-    om_wrong[l] := false;
+    om_wrong[l] := 0;
   end;
   paused := false;
-  im_wrong := false;
+  im_wrong := 0;
   state := SERVICE;
   fence_req := false;
   repair := false;
@@ -358,16 +360,16 @@ begin
 end;
 
 -- credits plus occupancy equal capacity, or exceed it by a lost return
-invariant "output module counts are exact or one too high after a loss"
+invariant "output module counts exceed their cells by the returns lost"
   forall l: loc_t do
-    om_count[l] = om_owed(l) + (om_wrong[l] ? 1 : 0)
+    om_count[l] = om_owed(l) + om_wrong[l]
   end;
 
-invariant "input module count is exact or one too high after a loss"
-  im_used = cm_held() + ret_ci + (im_wrong ? 1 : 0);
+invariant "input module count exceeds its cells by the returns lost"
+  im_used = cm_held() + ret_ci + im_wrong;
 
 invariant "a wrong count is under repair"
-  (!im_wrong & forall l: loc_t do !om_wrong[l] end) | repair;
+  (im_wrong = 0 & forall l: loc_t do om_wrong[l] = 0 end) | repair;
 
 invariant "no location is under repair outside the repair"
   state = REPAIR | state = RESYNC | forall l: loc_t do !pending[l] end;
@@ -381,14 +383,14 @@ liveness "the repair ends once the module is fenced"
 
 -- reachability of the cases above
 cover "the unpaused location is repaired while the paused one waits"
-  state = REPAIR & pending[0] & !pending[1] & paused & om_cells[0] > 0 & om_wrong[0] = false
+  state = REPAIR & pending[0] & !pending[1] & paused & om_cells[0] > 0 & om_wrong[0] = 0
   & cm_cells[1] > 0;
 
 cover "a lost output module return is repaired"
-  om_wrong[1] & state = REPAIR;
+  om_wrong[1] > 0 & state = REPAIR;
 
 cover "a lost return leaves a location without room while the pool is held"
-  paused & om_cells[0] = OM_MAX & om_wrong[1] & om_owed(1) = 0 & cm_cells[1] > 0;
+  paused & om_cells[0] = OM_MAX & om_wrong[1] > 0 & om_owed(1) = 0 & cm_cells[1] > 0;
 
 cover "a fence is cleared during the repair and takes effect after it"
   state = RESYNC & !fence_req;

@@ -15,6 +15,9 @@ module tb_flo_cm #(
   localparam int BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam int TIMEOUT = 400000;
   localparam int TRACK_LIMIT = 16;
+  // a repair holds every location of the module until its OM location has
+  // read empty for 12 cycles, and then takes up to four more to resume picks
+  localparam int REPAIR_TRACK_LIMIT = TRACK_LIMIT + 16;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -133,6 +136,8 @@ module tb_flo_cm #(
   endfunction
 
   int errors = 0;
+  bit in_repair = 1'b0;
+  int repair_latency = 0;
   int sent = 0;
   int delivered = 0;
   int copies_due = 0;
@@ -339,7 +344,10 @@ module tb_flo_cm #(
     delivered++;
     copies_due--;
     if (first_out < 0) first_out = when;
-    if (fabric_cell.tracked && when - fabric_cell.start > TRACK_LIMIT) begin
+    if (fabric_cell.tracked && in_repair && when - fabric_cell.start > repair_latency)
+      repair_latency = when - fabric_cell.start;
+    if (fabric_cell.tracked && when - fabric_cell.start > (in_repair ? REPAIR_TRACK_LIMIT :
+                                                                      TRACK_LIMIT)) begin
       fail($sformatf(
            "cell %0d for port %0d class %0d took %0d cycles",
            fabric_cell.id,
@@ -582,6 +590,8 @@ module tb_flo_cm #(
       fail($sformatf("cap 0: %0d returns lost and %0d copies held, want 1 and 3", lost, copies_due
            ));
     end
+    in_repair = 1'b1;
+    repair_latency = 0;
     start_repair();
     begun = cycle;
     class0_probe(0);
@@ -590,6 +600,10 @@ module tb_flo_cm #(
       if ((cycle - begun) % 16 == 0) class0_probe(0);
     end
     $display("cap 0: location repaired in %0d cycles", cycle - begun);
+    while (copies_due > 3 && cycle < begun + 400) step();
+    in_repair = 1'b0;
+    $display("RESULT cm_repair cap0 repaired=%0d class0_latency_max=%0d limit=%0d", cycle - begun,
+             repair_latency, REPAIR_TRACK_LIMIT);
     if (!repaired) fail("cap 0: repair not done in 400 cycles");
     if (cycle - begun > 40) fail("cap 0: repair of an empty location above 40 cycles");
     while (copies_due != 0 && cycle < begun + 2000) step();
@@ -624,6 +638,8 @@ module tb_flo_cm #(
            held
            ));
     end
+    in_repair = 1'b1;
+    repair_latency = 0;
     start_repair();
     begun = cycle;
     for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
@@ -642,6 +658,9 @@ module tb_flo_cm #(
     if (copies_due != held) begin
       fail($sformatf("paused pair: %0d copies held, want %0d", copies_due, held));
     end
+    in_repair = 1'b0;
+    $display("RESULT cm_repair paused_pair class0_latency_max=%0d limit=%0d", repair_latency,
+             REPAIR_TRACK_LIMIT);
     hold[0][1][cls] = 1'b0;
     begun = cycle;
     while (!repaired && cycle < begun + 400) step();
