@@ -472,8 +472,8 @@ for it.
 When every OM location of k is repaired, k drains as for a fence. Once k has
 been draining for the guard interval (17 cycles) and reports its banks and
 its input and output links empty for 12 cycles in a row, every IM clears its
-counts and pins toward k. The repair then ends, and k goes to
-``FENCE_STATUS`` or back to service as ``FENCE_REQ[k]`` holds at that time.
+counts and pins toward k. The repair ends in the next cycle, and k goes to
+``FENCE_STATUS`` or back to service as ``FENCE_REQ[k]`` holds in that cycle.
 ``DRAINING[k]`` stays 1 during the repair whatever ``FENCE_REQ[k]`` holds, so
 a 0 written meanwhile takes effect afterwards. A lost return on a module
 already draining or fenced starts the same repair, and its drain then
@@ -672,6 +672,7 @@ fence request while a drain is under way    each module's drain is independent
 request cleared while draining              the module returns to service at once, or at the
                                             end of a repair under way
 lost return and a drain of that module      the drain completes through the repair
+lost return during a repair of that module  the repair of every OM location starts again
 lost return on the last module in service   the module stays in service under repair
 control double error on a link and          the cell is dropped and reversed, nothing is
 ``AUTO_FENCE`` set                          fenced
