@@ -20,6 +20,7 @@ module flo_om_chk #(
     bank_used,
     link_class,
     tag_count,
+    loc_empty,
     fatal_count_range,
     fatal_tag_overflow
 );
@@ -45,11 +46,13 @@ module flo_om_chk #(
   input logic [BANKS*OM_DEPTH-1:0] bank_used;
   input logic [CENTERS*CLASS_W-1:0] link_class;
   input logic [MOD_PORTS*CLASSES*TAG_COUNT_W-1:0] tag_count;
+  input logic [BANKS*CLASSES-1:0] loc_empty;
   input logic fatal_count_range;
   input logic fatal_tag_overflow;
 
 
   int bank_cells[BANKS];
+  int loc_cells[BANKS][CLASSES];
   int queue_cells[MOD_PORTS][CLASSES];
   int cell_class[BANKS][OM_DEPTH];
 
@@ -63,7 +66,10 @@ module flo_om_chk #(
   // several banks can change one queue in the same cycle
   always @(posedge clk) begin
     if (rst) begin
-      for (int bank = 0; bank < BANKS; bank++) bank_cells[bank] = 0;
+      for (int bank = 0; bank < BANKS; bank++) begin
+        bank_cells[bank] = 0;
+        for (int class_id = 0; class_id < CLASSES; class_id++) loc_cells[bank][class_id] = 0;
+      end
       for (int port = 0; port < MOD_PORTS; port++) begin
         for (int class_id = 0; class_id < CLASSES; class_id++) queue_cells[port][class_id] = 0;
       end
@@ -80,11 +86,13 @@ module flo_om_chk #(
           addr = int'(bank_wr_addr[bank*OM_ADDR_W+:OM_ADDR_W]);
           cell_class[bank][addr] = class_id;
           queue_cells[port][class_id]++;
+          loc_cells[bank][class_id]++;
           bank_cells[bank]++;
         end
         if (bank_free[bank]) begin
           addr = int'(req_addr[port*OM_ADDR_W+:OM_ADDR_W]);
           queue_cells[port][cell_class[bank][addr]]--;
+          loc_cells[bank][cell_class[bank][addr]]--;
           bank_cells[bank]--;
         end
       end
@@ -141,6 +149,20 @@ module flo_om_chk #(
       assert property (@(posedge clk) disable iff (rst)
         bank_free[bank] |-> (phase_reg == PHASE_READ))
       else $error("om bank %0d: free outside a read cycle", bank);
+
+      // the repair of the center module's counts reads this report
+      for (genvar class_id = 0; class_id < CLASSES; class_id++) begin : g_loc
+        assert property (@(posedge clk) disable iff (rst)
+          loc_empty[bank*CLASSES+class_id] == (loc_cells[bank][class_id] == 0))
+        else
+          $error(
+              "om bank %0d class %0d: location empty %0b with %0d cells",
+              bank,
+              class_id,
+              loc_empty[bank*CLASSES+class_id],
+              loc_cells[bank][class_id]
+          );
+      end
     end
 
     for (genvar link = 0; link < CENTERS; link++) begin : g_link
@@ -180,6 +202,7 @@ bind flo_om flo_om_chk #(
     .bank_used         (bank_used),
     .link_class        (link_class),
     .tag_count         (tag_count),
+    .loc_empty         (loc_empty),
     .fatal_count_range (fatal_count_range),
     .fatal_tag_overflow(fatal_tag_overflow)
 );
