@@ -53,8 +53,9 @@ module flo_cm_sched (
   localparam [REQ_W-1:0] LAST_REQ = LAST_REQ_INT[REQ_W-1:0];
 
   // Cycles an OM location must read empty before its count is cleared. They
-  // cover a cell picked just before the stop until the OM holds it (8) or its
-  // drop notice is back (7), and the return of the last cell to leave (4).
+  // cover a cell picked just before the stop until the OM reports it or its
+  // drop notice is back, about eight cycles, and the return of the last cell
+  // to leave, which flo_cm_sched_inv checks.
   localparam LOC_SETTLE = 12;
   localparam LOC_SETTLE_W = $clog2(LOC_SETTLE + 1);
   localparam [LOC_SETTLE_W-1:0] SETTLE_DONE = LOC_SETTLE;
