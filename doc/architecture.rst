@@ -362,25 +362,27 @@ the bound checker of ``flo_stats`` flags it.
 
 Returns and drop notices carry a SECDED code of their own on every lane. A
 lane with an uncorrectable error is lost, and the count it would have
-lowered is unknown. The loss puts its CM under repair, which starts once the
-CM drains. A lost OM-to-CM return leaves the CM's count of one OM location one
-too high, and the location is not known, so every OM location of the CM is
-repaired on its own. The CM stops its picks to the location, and each OM
-reports per (CM, port, class) whether it holds a cell of that location
-(``loc_empty``). Once the location has read empty for 12 cycles, which covers
-a cell picked just before the stop until the OM holds it or its drop notice
-is back, and the return of the last cell to leave, the CM clears its count of
-the location, takes the location's pool cells off its bank and class counts,
-and picks to it again. A location held by a paused pair waits for the pause,
-and no other location waits for it. The repair therefore cannot wait on the
-count it repairs, as it would if the CM had to empty first: at
+lowered is unknown. The loss puts its CM under repair. A lost OM-to-CM return
+or drop notice leaves the CM's count of one OM location one too high, and the
+location is not known, so the CM repairs every location that the lost lane
+can name, each on its own: the classes of the return lane's OM port, or every
+location of the OM for a drop notice lane (``lost_ports``). The CM stops its
+picks to the location, and each OM reports per (CM, port, class) whether it
+holds a cell of that location (``loc_empty``). Once the location has read
+empty for 12 cycles, which covers a cell picked just before the stop until
+the OM holds it or its drop notice is back, and the return of the last cell
+to leave, the CM clears its count of the location, takes the location's pool
+cells off its bank and class counts, and picks to it again. This starts with
+the loss, in service or not. A location held by a paused pair waits for the
+pause, and no other location waits for it. The repair therefore cannot wait
+on the count it repairs, as it would if the CM had to empty first: at
 ``OM_LOC_CAP`` 0, or with the location's class share held, a location whose
-count is one too high can never send its last cell. When every location is
-repaired, the CM drains as for a fence, and once it has been drained past
-the guard interval and reports its banks and links empty, every IM clears
-its counts and pins toward it. Another loss during the repair starts every
-location again. A fence request withdrawn during the repair takes effect
-after it. While a CM is under
+count is one too high can never send its last cell. Once the CM is draining
+and every location is repaired, it drains as for a fence, and once it has
+been drained past the guard interval and reports its banks and links empty,
+every IM clears its counts and pins toward it. A loss before that clear sends
+the CM back to wait for its locations. A fence request withdrawn during the
+repair takes effect after it. While a CM is under
 repair, the hold rule ignores every queue pinned to it (``repair`` into
 ``flo_im_queue``), because its in-flight count may stay too high and the hold
 would then last until the counts are cleared.

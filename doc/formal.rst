@@ -385,7 +385,8 @@ Abstractions
 4. The scheduler's bank occupancy bits and multicast member maps are free
    inputs. Each OM port returns at most one cell per cycle and only cells it
    holds, and a return may be lost, which takes the cell out of the OM
-   without reaching the scheduler. ``repair_start`` is free, and the OM
+   without reaching the scheduler. A lost return names its port
+   (``lost_ports``), which may also name any other port, and the OM
    reports a location empty only while none of its cells is held or on the
    way. The link and return latencies that the 12-cycle window of a location
    covers are therefore left out, and the job checks the accounting of the
@@ -658,7 +659,7 @@ Model           Size                                               States       
 ==============  =================================================  ==============  ======  =====
 ``protocol.m``  one IM with two inputs, two CMs, one OM port, one  680,763         pass    39 s
                 class, three software actions, no fault
-``repair.m``    one CM under repair, one OM port with two          699,188         pass    9 s
+``repair.m``    one CM under repair, one OM port with two          1,356,460       pass    23 s
                 classes, three faults, three software actions
 ==============  =================================================  ==============  ======  =====
 
@@ -671,19 +672,19 @@ fenced module has nothing in flight, and that the fabric can always drain.
 that feeds it and one OM port with two classes, so two OM locations that
 share the port's bank pool of one cell, each with a cap of one pool cell. A
 fault is a cell dropped on the link into the OM with its drop notice, a lost
-OM-to-CM return or drop notice, or a lost CM-to-IM return, and a loss during
-a repair starts it again. Software may request and clear the fence at any
-time. Location 0 may be paused, and its pause ends only once location 1 is
+OM-to-CM return or drop notice, which names both locations, or a lost
+CM-to-IM return, which names none. Software may request and clear the fence
+at any time. Location 0 may be paused, and its pause ends only once location 1 is
 not under repair. The model checks that every count exceeds its cells by
 exactly the returns lost since it was last cleared, that a wrong count is
 under repair, that no cell reaches a full OM location or pool and no return
 a count of zero, and that the IMs' counts are cleared only with nothing of k
 in a bank, on a link or on the way back. It also checks that from every
-state location 1 can leave its repair while location 0 stays paused, and
-that a repair that has started can always end. With the earlier order, in
-which the CM's OM counts were cleared only once k was empty, the same model
-finds a deadlock after 37,614 states: a location whose count is one too high
-never sends its last cell.
+state location 1 can leave its repair while location 0 stays paused, that
+the OM locations can always be repaired, in service too, and that a repair
+of a fenced module can always end. With the locations cleared only once k is
+empty, as in the earlier order, the same model finds a deadlock after 73,501
+states: a location whose count is one too high never sends its last cell.
 
 ``repair.m`` leaves out the order of cells (``protocol.m`` checks it),
 multicast, the other CMs and their traffic, the automatic fence and the last

@@ -448,10 +448,12 @@ the lane came from (CM to IM) or went to (OM to CM). It sets
 ``AUTO_FENCE`` set, hardware fences k under the rules above, and software
 otherwise writes 1 to ``FENCE_REQ[k]``.
 
-A lost OM-to-CM return leaves k's count of one OM location one too high, and
-the location is not known. An OM location is the unicast and multicast cells
-of one (output module o, port, class) that o holds from k. The repair starts
-as soon as k is draining, and each OM location of k is repaired on its own:
+A lost OM-to-CM return or drop notice leaves k's count of one OM location
+one too high, and the location is not known. An OM location is the unicast
+and multicast cells of one (output module o, port, class) that o holds from
+k. The lane names part of it: a return lane belongs to one port of o, and a
+drop notice lane to o. Every class of that port, or every location of o for a
+notice, is then repaired in k, each location on its own:
 
 #. k stops sending cells of the location to o. A multicast cell with a member
    port whose location is under repair waits as well, and so do the
@@ -461,26 +463,35 @@ as soon as k is draining, and each OM location of k is repaired on its own:
    still on their way back, k clears its count of the location.
 #. k sends cells of the location again.
 
-Each location is held only for its own repair. A location whose port is not
-paused is sent cells again at most 16 cycles after its last cell has left o,
-or after the repair starts if o holds none of its cells, so a class-0 cell
-in k waits at most that much longer than usual. The repair of a location
-held by a paused pair waits until the pause ends or the port is flushed, and
-the cells of that location held in k wait as long. No other location waits
-for it.
+This repair starts with the loss, whether k is in service, draining or
+fenced, and a later loss adds the locations it names. Only the cells in k
+of a location under repair are held. A location whose port is not paused is
+sent cells again at most 16 cycles after its last cell has left o, or after
+the loss if o holds none of its cells, so a class-0 cell in k for it waits
+at most that much longer than usual. The repair of a location held by a
+paused pair waits until the pause ends or the port is flushed, and the cells
+of that location held in k wait as long. No other location waits for it. A
+lost CM-to-IM return names no OM location.
 
-When every OM location of k is repaired, k drains as for a fence. Once k has
-been draining for the guard interval (17 cycles) and reports its banks and
-its input and output links empty for 12 cycles in a row, every IM clears its
-counts and pins toward k. The repair ends in the next cycle, and k goes to
-``FENCE_STATUS`` or back to service as ``FENCE_REQ[k]`` holds in that cycle.
-``DRAINING[k]`` stays 1 during the repair whatever ``FENCE_REQ[k]`` holds, so
-a 0 written meanwhile takes effect afterwards. A lost return on a module
-already draining or fenced starts the same repair, and its drain then
-completes through the repair. Another loss blamed on k before the IMs' counts
-are cleared starts the repair of every OM location of k again. If hardware
-spares k as the last module in service, k stays in service with counts that
-may be too high, until software fences another module and then k.
+Module k stays under repair until the IMs' counts toward it are cleared as
+well, which needs k drained. Once k is draining and every OM location of k
+is repaired, k drains as for a fence. Once k has been draining for the guard
+interval (17 cycles) and reports its banks and its input and output links
+empty for 12 cycles in a row, every IM clears its counts and pins toward k.
+The repair ends in the next cycle, and k goes to ``FENCE_STATUS`` or back to
+service as ``FENCE_REQ[k]`` holds in that cycle. ``DRAINING[k]`` stays 1
+during the repair whatever ``FENCE_REQ[k]`` holds, so a 0 written meanwhile
+takes effect afterwards. A lost return on a module already draining or
+fenced starts the same repair, and its drain then completes through the
+repair. Another loss blamed on k before the IMs' counts are cleared sends k
+back to wait for its OM locations. If hardware spares k as the last module
+in service, its OM locations are still repaired, and the IMs' counts toward
+k may stay too high until software fences another module and then k.
+
+The fence keeps k out of service for the whole repair, also for a loss that
+only an OM location can have suffered. While a paused pair holds a location
+of k, k therefore stays out of service for as long as the pause, and the
+other traffic runs on m - 1 center modules.
 
 ==========================  =============================  ==============================  =====================
 Error                       Lost                           Held, and for how long          Software
@@ -492,11 +503,12 @@ from CM k into OM o
 control error on reading    the cell only                  nothing                         nothing to do
 the bank of IM b
 lost return or drop notice  nothing more: counts toward k  the cells in k of each OM        with ``AUTO_FENCE``
-from or to CM k             may stay too high until the    location until its repair       clear, write 1 to
-                            repair                         ends, those of a paused pair    ``FENCE_REQ[k]``
-                                                           until the pause ends. k stays
-                                                           out of service until the
-                                                           repair ends.
+from or to CM k             may stay too high until the    location named by the loss      clear, write 1 to
+                            repair                         until its repair ends, those    ``FENCE_REQ[k]``
+                                                           of a paused pair until the
+                                                           pause ends. k stays out of
+                                                           service until the repair
+                                                           ends.
 control fields of a cell    the cell, and the bank may     until reset                     reset the block
 written into an IM bank     stay inconsistent
 counter out of range, full  undefined                      until reset                     reset the block
@@ -672,7 +684,8 @@ fence request while a drain is under way    each module's drain is independent
 request cleared while draining              the module returns to service at once, or at the
                                             end of a repair under way
 lost return and a drain of that module      the drain completes through the repair
-lost return during a repair of that module  the repair of every OM location starts again
+lost return during a repair of that module  the locations it names are repaired as well, and
+                                            the IMs' counts wait for them
 lost return on the last module in service   the module stays in service under repair
 control double error on a link and          the cell is dropped and reversed, nothing is
 ``AUTO_FENCE`` set                          fenced
@@ -916,17 +929,17 @@ Signal                Direction             Meaning
 ====================  ====================  ========================================================
 ``loc_empty``         OM to CM              per (CM j, port, class), OM o holds no cell of that
                                             location from j, registered
-``repair_start``      fence unit to CM      one-cycle pulse, every OM location of CM j is under
-                                            repair from the next cycle, also one already repaired
+``lost_ports``        return lanes to CM    per (OM o, port), the return lane of that port or the
+                                            drop notice lane of o arrived at CM j with an
+                                            uncorrectable error in this cycle
 ``repaired``          CM to fence unit      registered, no OM location of CM j is under repair, 0
-                                            from the cycle after ``repair_start``
+                                            from the cycle after a loss that names one
 ====================  ====================  ========================================================
 
-The fence unit pulses ``repair_start[j]`` when module j under repair first
-drains, or leaves ``FENCE_STATUS`` for the repair, and again for every loss
-blamed on j until the IMs' counts toward j are cleared. It asserts
-``resync`` to the IMs only after ``repaired[j]`` has been 1 since the last
-pulse, and keeps j out of service for one more cycle after it.
+The fence unit moves module j under repair to drain its IMs' counts only
+once ``repaired[j]`` is 1 with no loss blamed on j in that cycle, and it
+keeps j out of service for one more cycle after it asserts ``resync`` to the
+IMs.
 
 OM and egress
 ~~~~~~~~~~~~~

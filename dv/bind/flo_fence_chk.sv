@@ -11,7 +11,6 @@ module flo_fence_chk #(
     input logic [CENTERS-1:0] draining,
     input logic [CENTERS-1:0] cm_lost,
     input logic [CENTERS-1:0] cm_repaired,
-    input logic [CENTERS-1:0] repair_start,
     input logic [CENTERS-1:0] resync_im,
     input logic [CENTERS-1:0] repair
 );
@@ -43,11 +42,11 @@ module flo_fence_chk #(
     c_auto :
     cover property (disable iff (rst) fence_auto[center]);
 
-    // The OM locations of a module under repair are all repaired, after the
-    // last start, before the IMs' counts toward it are cleared.
+    // The OM locations named by the losses are all repaired, after the last
+    // loss, before the IMs' counts toward the module are cleared.
     logic locations_done_reg;
     always_ff @(posedge clk) begin
-      if (rst || repair_start[center]) locations_done_reg <= 1'b0;
+      if (rst || cm_lost[center]) locations_done_reg <= 1'b0;
       else if (cm_repaired[center]) locations_done_reg <= 1'b1;
     end
 
@@ -55,19 +54,13 @@ module flo_fence_chk #(
     assert property (disable iff (rst) resync_im[center] |-> locations_done_reg && !cm_lost[center])
     else $error("flo_fence: IM counts toward %0d cleared before its OM locations", center);
 
-    a_start_under_repair :
-    assert property (disable iff (rst) repair_start[center] |-> repair[center] || cm_lost[center]);
-
-    a_repair_out_of_service :
-    assert property (disable iff (rst) repair_start[center] |=> !cm_enable[center]);
-
     a_repair_ends :
     assert property (disable iff (rst) resync_im[center] |=> !repair[center] || $past(
         cm_lost[center]
     ));
 
     c_repair_from_fenced :
-    cover property (disable iff (rst) repair_start[center] && !$past(draining[center]));
+    cover property (disable iff (rst) repair[center] && fence_status[center]);
   end
 
 endmodule
@@ -85,7 +78,6 @@ bind flo_fence flo_fence_chk #(
     .draining    (draining),
     .cm_lost     (cm_lost),
     .cm_repaired (cm_repaired),
-    .repair_start(repair_start),
     .resync_im   (resync_im),
     .repair      (repair)
 );

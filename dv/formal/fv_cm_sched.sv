@@ -11,7 +11,7 @@ module fv_cm_sched #(
     input logic [MOD_PORTS-1:0] ret_mc,
     input logic [MOD_PORTS-1:0] ret_class,
     input logic [MOD_PORTS-1:0] ret_lost,
-    input logic repair_start,
+    input logic [MOD_PORTS-1:0] lost_ports,
     input logic [MOD_PORTS*CLASSES-1:0] loc_empty,
     input logic [8:0] loc_cap_choice,
     input logic [CLASSES*9-1:0] class_cap_choice
@@ -75,7 +75,7 @@ module fv_cm_sched #(
       .loc_cap      (loc_cap),
       .class_cap    (class_cap),
       .loc_empty    (loc_empty),
-      .repair_start (repair_start),
+      .lost_ports   (lost_ports),
       .repaired     (),
       .pick_vld     (pick_vld),
       .pick_bank    (pick_bank),
@@ -150,6 +150,7 @@ module fv_cm_sched #(
     end
     for (int k = 0; k < MOD_PORTS; k++) begin
       if (!ret_vld[k]) assume (!ret_lost[k]);
+      if (ret_lost[k]) assume (lost_ports[k]);
       if (ret_vld[k]) begin
         if (ret_mc[k]) assume (mc_cells[k*CLASSES+ret_class[k]] != '0);
         else assume (uc_cells[k*CLASSES+ret_class[k]] != '0);
@@ -222,6 +223,7 @@ module fv_cm_sched #(
           a_repair_empty : assert (uc_cells[l] + uc_pending[l] == 0 && mc_cells[l] + mc_pending[l] == 0);
         end
         if (!u_sched.pending_reg[l]) h_settle_idle : assert (settle == 0);
+        a_wrong_repaired : assert (uc_wrong[l] == 0 && mc_wrong[l] == 0 || u_sched.pending_reg[l]);
         h_settle_range : assert (settle <= 12);
         c_repair_lost : cover (u_sched.loc_clear[l] && uc_wrong[l] != 0);
       end

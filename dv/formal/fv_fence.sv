@@ -100,7 +100,6 @@ module fv_fence #(
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync),
-      .repair_start(),
       .repair      (repair),
       .fence_status(),
       .draining    (),

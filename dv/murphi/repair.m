@@ -5,7 +5,8 @@
 -- Location 1 is never paused.
 -- Up to three faults are allowed, each a cell dropped on the CM to OM link
 -- with its drop notice, a lost OM to CM return or drop notice, or a lost CM to
--- IM return, so a loss can restart a repair under way.
+-- IM return, so a loss can come during a repair. A lost OM to CM lane names
+-- the port, which holds both locations here.
 --
 -- The input link and the CM bank are one count per location, and the CM to OM
 -- link, the returns and the notices are counts per location, so order is not
@@ -104,24 +105,23 @@ begin
   return state = SERVICE & !fence_req;
 end;
 
-procedure start_repair();
-begin
-  state := REPAIR;
-  for l: loc_t do
-    pending[l] := true;
-  end;
-end;
-
--- a loss puts k under repair, and starts the repair again if it runs
-procedure lose();
+-- A loss puts k under repair and sends a repair under way back to wait for
+-- the OM locations. A lost OM to CM lane names the port, so both locations,
+-- which the CM repairs at once, in service or not.
+procedure lose(names_port: boolean);
 begin
   if faults = 0 then
     error "fault without budget";
   end;
   faults := faults - 1;
   repair := true;
-  if state = REPAIR | state = RESYNC then
-    start_repair();
+  if state = RESYNC then
+    state := REPAIR;
+  end;
+  if names_port then
+    for l: loc_t do
+      pending[l] := true;
+    end;
   end;
 end;
 
@@ -194,7 +194,7 @@ ruleset l: loc_t do
   begin
     ret_oc[l] := ret_oc[l] - 1;
     om_wrong[l] := om_wrong[l] + 1;
-    lose();
+    lose(true);
   end;
 
   rule "cm notice"
@@ -214,7 +214,7 @@ ruleset l: loc_t do
   begin
     notice[l] := notice[l] - 1;
     om_wrong[l] := om_wrong[l] + 1;
-    lose();
+    lose(true);
   end;
 
   -- the settling window has passed with the location empty
@@ -259,7 +259,7 @@ rule "lose im return"
 begin
   ret_ci := ret_ci - 1;
   im_wrong := im_wrong + 1;
-  lose();
+  lose(false);
 end;
 
 -- software
@@ -309,7 +309,7 @@ rule "repair starts"
   (state = DRAIN | state = FENCED) & repair
 ==>
 begin
-  start_repair();
+  state := REPAIR;
 end;
 
 rule "locations repaired"
@@ -371,8 +371,11 @@ invariant "input module count exceeds its cells by the returns lost"
 invariant "a wrong count is under repair"
   (im_wrong = 0 & forall l: loc_t do om_wrong[l] = 0 end) | repair;
 
-invariant "no location is under repair outside the repair"
-  state = REPAIR | state = RESYNC | forall l: loc_t do !pending[l] end;
+invariant "a wrong output module count is repaired in the CM"
+  forall l: loc_t do om_wrong[l] = 0 | pending[l] end;
+
+invariant "the IMs' counts wait for the OM locations"
+  state != RESYNC | forall l: loc_t do !pending[l] end;
 
 -- progress
 liveness "a location whose port is not paused leaves its repair"
@@ -380,6 +383,9 @@ liveness "a location whose port is not paused leaves its repair"
 
 liveness "the repair ends once the module is fenced"
   !repair | state = SERVICE;
+
+liveness "the OM locations are repaired in service too"
+  forall l: loc_t do !pending[l] end;
 
 -- reachability of the cases above
 cover "the unpaused location is repaired while the paused one waits"

@@ -16,7 +16,7 @@ module flo_cm (
     s_ret_payload,
     s_drop,
     om_loc_empty,
-    repair_start,
+    lost_ports,
     repaired,
     om_loc_cap,
     om_class_cap,
@@ -66,7 +66,7 @@ module flo_cm (
   input wire [MODULES*MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
   input wire [MODULES-1:0] s_drop;
   input wire [MODULES*OM_LOCS-1:0] om_loc_empty;
-  input wire repair_start;
+  input wire [MODULES*MOD_PORTS-1:0] lost_ports;
   output wire repaired;
   input wire [CAP_W-1:0] om_loc_cap;
   input wire [CLASSES*CAP_W-1:0] om_class_cap;
@@ -129,7 +129,7 @@ module flo_cm (
       phase_reg       <= ~phase_reg;
       fatal_range_reg <= (|overflow) || (|sched_range);
       idle_reg        <= !(|nonempty) && !(|s_link_vld) && !(|m_link_vld) && !(|pick_vld);
-      repaired_reg    <= (&sched_repaired) && !repair_start;
+      repaired_reg    <= (&sched_repaired) && !(|lost_ports);
     end
   end
 
@@ -207,7 +207,7 @@ module flo_cm (
           .s_ret_vld    (ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
           .s_ret_payload(ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
           .loc_empty    (om_loc_empty[dst*OM_LOCS+:OM_LOCS]),
-          .repair_start (repair_start),
+          .lost_ports   (lost_ports[dst*MOD_PORTS+:MOD_PORTS]),
           .repaired     (sched_repaired[dst]),
           .loc_cap      (om_loc_cap),
           .class_cap    (om_class_cap),

@@ -9,7 +9,7 @@ module flo_cm_sched (
     loc_cap,
     class_cap,
     loc_empty,
-    repair_start,
+    lost_ports,
     repaired,
     pick_vld,
     pick_bank,
@@ -70,7 +70,7 @@ module flo_cm_sched (
   input wire [CAP_W-1:0] loc_cap;
   input wire [CLASSES*CAP_W-1:0] class_cap;
   input wire [OM_LOCS-1:0] loc_empty;
-  input wire repair_start;
+  input wire [MOD_PORTS-1:0] lost_ports;
   output wire repaired;
   output wire pick_vld;
   output wire [MOD_W-1:0] pick_bank;
@@ -101,6 +101,7 @@ module flo_cm_sched (
   reg     [              OM_LOCS-1:0] pending_reg;
   reg     [ OM_LOCS*LOC_SETTLE_W-1:0] settle_reg;
   reg     [              OM_LOCS-1:0] loc_clear;
+  reg     [              OM_LOCS-1:0] loc_named;
 
   reg     [        CLASSES*REQ_W-1:0] ptr_reg;
   reg     [        CLASSES*REQ_W-1:0] ptr_next;
@@ -448,11 +449,19 @@ module flo_cm_sched (
     end
   end
 
-  // repair of the OM locations, each cleared once its OM has held none of its
-  // cells for LOC_SETTLE cycles with picks to it stopped
+  // A lost return lane names its port, and every class of that port is
+  // repaired. Each location is cleared once its OM has held none of its cells
+  // for LOC_SETTLE cycles with picks to it stopped.
+  integer repair_port;
+  integer repair_class;
   integer repair_loc;
   reg [LOC_SETTLE_W-1:0] settle;
   always @* begin
+    for (repair_port = 0; repair_port < MOD_PORTS; repair_port = repair_port + 1) begin
+      for (repair_class = 0; repair_class < CLASSES; repair_class = repair_class + 1) begin
+        loc_named[repair_port*CLASSES+repair_class] = lost_ports[repair_port];
+      end
+    end
     for (repair_loc = 0; repair_loc < OM_LOCS; repair_loc = repair_loc + 1) begin
       settle = settle_reg[repair_loc*LOC_SETTLE_W+:LOC_SETTLE_W];
       loc_clear[repair_loc] = pending_reg[repair_loc] && (settle == SETTLE_DONE);
@@ -467,9 +476,9 @@ module flo_cm_sched (
       settle_reg    <= {(OM_LOCS * LOC_SETTLE_W) {1'b0}};
     end else begin
       loc_empty_reg <= loc_empty;
-      pending_reg   <= repair_start ? {OM_LOCS{1'b1}} : (pending_reg & ~loc_clear);
+      pending_reg   <= (pending_reg & ~loc_clear) | loc_named;
       for (settle_loc = 0; settle_loc < OM_LOCS; settle_loc = settle_loc + 1) begin
-        if (repair_start || loc_clear[settle_loc] || !pending_reg[settle_loc] ||
+        if (loc_named[settle_loc] || loc_clear[settle_loc] || !pending_reg[settle_loc] ||
             !loc_empty_reg[settle_loc]) begin
           settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] <= {LOC_SETTLE_W{1'b0}};
         end else if (settle_reg[settle_loc*LOC_SETTLE_W+:LOC_SETTLE_W] != SETTLE_DONE) begin

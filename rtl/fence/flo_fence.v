@@ -15,7 +15,6 @@ module flo_fence #(
     input  wire [        CENTERS-1:0] cm_repaired,
     output wire [        CENTERS-1:0] cm_enable,
     output wire [        CENTERS-1:0] resync_im,
-    output wire [        CENTERS-1:0] repair_start,
     output wire [        CENTERS-1:0] repair,
     output wire [        CENTERS-1:0] fence_status,
     output wire [        CENTERS-1:0] draining,
@@ -73,7 +72,6 @@ module flo_fence #(
       reg  [SETTLE_W-1:0] settle_next;
       reg                 repair_reg;
       reg                 clear_im;
-      reg                 start;
       wire                all_idle;
       wire [ MODULES-1:0] idle_slice;
       wire                guard_done;
@@ -87,16 +85,16 @@ module flo_fence #(
       assign guard_done = guard_reg == GUARD[GUARD_W-1:0];
       assign settled = settle_reg == SETTLE[SETTLE_W-1:0];
 
-      // A module under repair first has each of its OM locations cleared in
-      // the CM, then drains, and then has the IMs' counts toward it cleared.
-      // It stays out of service until then, whatever the request, because
-      // its counts are wrong. A further loss restarts the OM locations.
+      // A module under repair waits for the CM to repair the OM locations
+      // that its losses named, then drains, and then has the IMs' counts
+      // toward it cleared. It stays out of service until then, whatever the
+      // request, because its counts are wrong. A further loss before the
+      // clear sends it back to wait for the locations.
       always @(*) begin
         state_next = state_reg;
         guard_next = guard_reg;
         settle_next = {SETTLE_W{1'b0}};
         clear_im = 1'b0;
-        start = 1'b0;
         if ((state_reg != STATE_SERVICE) && !guard_done) begin
           guard_next = guard_reg + 1'b1;
         end
@@ -110,7 +108,6 @@ module flo_fence #(
           STATE_DRAIN: begin
             if (repair_reg) begin
               state_next = STATE_REPAIR;
-              start = 1'b1;
             end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
             end else if (guard_done && all_idle) begin
@@ -118,9 +115,7 @@ module flo_fence #(
             end
           end
           STATE_REPAIR: begin
-            if (cm_lost[center]) begin
-              start = 1'b1;
-            end else if (cm_repaired[center]) begin
+            if (!cm_lost[center] && cm_repaired[center]) begin
               state_next = STATE_RESYNC;
             end
           end
@@ -131,7 +126,6 @@ module flo_fence #(
             if (cm_lost[center]) begin
               state_next  = STATE_REPAIR;
               settle_next = {SETTLE_W{1'b0}};
-              start       = 1'b1;
             end else if (settled) begin
               state_next  = STATE_DONE;
               settle_next = {SETTLE_W{1'b0}};
@@ -142,7 +136,6 @@ module flo_fence #(
           STATE_DONE: begin
             if (cm_lost[center]) begin
               state_next = STATE_REPAIR;
-              start = 1'b1;
             end else begin
               state_next = fence_req[center] ? STATE_FENCED : STATE_SERVICE;
             end
@@ -150,7 +143,6 @@ module flo_fence #(
           default: begin
             if (repair_reg) begin
               state_next = STATE_REPAIR;
-              start = 1'b1;
             end else if (!fence_req[center]) begin
               state_next = STATE_SERVICE;
             end
@@ -176,7 +168,6 @@ module flo_fence #(
       assign fence_status[center] = (state_reg == STATE_FENCED);
       assign draining[center]     = (state_reg != STATE_SERVICE) && (state_reg != STATE_FENCED);
       assign resync_im[center]    = clear_im;
-      assign repair_start[center] = start;
       assign repair[center]       = repair_reg;
     end
   endgenerate

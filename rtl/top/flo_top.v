@@ -113,7 +113,6 @@ module flo_top #(
   wire [                            CENTERS-1:0] cm_empty;
   wire [                            CENTERS-1:0] cm_repaired;
   wire [                            CENTERS-1:0] resync_im;
-  wire [                            CENTERS-1:0] repair_start;
   wire [                            CENTERS-1:0] repair;
   wire [                    MODULES*CENTERS-1:0] im_lost;
   wire [                            CENTERS-1:0] cm_side_lost;
@@ -481,6 +480,7 @@ module flo_top #(
       wire [MODULES*MOD_PORTS*RET_OC_W-1:0] oret_payload;
       wire [         MODULES*MOD_PORTS-1:0] oret_lost;
       wire [                   MODULES-1:0] drop_vld;
+      wire [         MODULES*MOD_PORTS-1:0] lost_ports;
       wire [            MODULES*PORT_W-1:0] drop_port;
       wire [           MODULES*CLASS_W-1:0] drop_class;
 
@@ -528,6 +528,13 @@ module flo_top #(
 
       assign cm_side_lost[cm] = (|notice_lost) || (|oret_lost);
 
+      // a lost return names its OM port, a lost drop notice only its OM
+      genvar lost_om;
+      for (lost_om = 0; lost_om < MODULES; lost_om = lost_om + 1) begin : g_lost
+        assign lost_ports[lost_om*MOD_PORTS+:MOD_PORTS] =
+            oret_lost[lost_om*MOD_PORTS+:MOD_PORTS] | {MOD_PORTS{notice_lost[lost_om]}};
+      end
+
       flo_cm #(
           .MOD_PORTS(MOD_PORTS),
           .CENTERS  (CENTERS),
@@ -551,7 +558,7 @@ module flo_top #(
           .s_ret_payload(oret_payload),
           .s_drop(notice),
           .om_loc_empty(cm_loc_empty[cm*MODULES*OUT_QUEUES+:MODULES*OUT_QUEUES]),
-          .repair_start(repair_start[cm]),
+          .lost_ports(lost_ports),
           .repaired(cm_repaired[cm]),
           .om_loc_cap(om_loc_cap),
           .om_class_cap(om_class_cap),
@@ -931,7 +938,6 @@ module flo_top #(
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync_im),
-      .repair_start(repair_start),
       .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),

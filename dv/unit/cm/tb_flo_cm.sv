@@ -15,9 +15,6 @@ module tb_flo_cm #(
   localparam int BANK_W = CELL_CODE_BITS + CODE_BITS;
   localparam int TIMEOUT = 400000;
   localparam int TRACK_LIMIT = 16;
-  // a repair holds every location of the module until its OM location has
-  // read empty for 12 cycles, and then takes up to four more to resume picks
-  localparam int REPAIR_TRACK_LIMIT = TRACK_LIMIT + 16;
 
   logic clk = 1'b0;
   logic rst = 1'b1;
@@ -52,7 +49,7 @@ module tb_flo_cm #(
   logic idle;
   logic fatal_range;
   logic [MODULES*MOD_PORTS*CLASSES-1:0] om_loc_empty;
-  logic repair_start;
+  logic [MODULES*MOD_PORTS-1:0] lost_ports;
   logic repaired;
 
   flo_cm #(
@@ -87,7 +84,7 @@ module tb_flo_cm #(
       .ctl_sbe_class(ctl_sbe_class),
       .s_drop       ('0),
       .om_loc_empty (om_loc_empty),
-      .repair_start (repair_start),
+      .lost_ports   (lost_ports),
       .repaired     (repaired),
       .drop_link    (drop_link),
       .drop_vld     (drop_vld),
@@ -178,8 +175,12 @@ module tb_flo_cm #(
   om_ret_t om_pending[MODULES][MOD_PORTS][$];
   bit hold[MODULES][MOD_PORTS][CLASSES];
 
-  // the next return of a location marked here is lost on its way
+  // the next return of a location marked here is lost on its way, and the
+  // next cell into an output module marked here is dropped there with its
+  // drop notice lost
   bit lose[MODULES][MOD_PORTS][CLASSES];
+  bit lose_notice[MODULES];
+  bit notice_lost_due[MODULES];
   int lost = 0;
 
   wire read_cycle = dut.phase_reg == PHASE_READ;
@@ -346,8 +347,7 @@ module tb_flo_cm #(
     if (first_out < 0) first_out = when;
     if (fabric_cell.tracked && in_repair && when - fabric_cell.start > repair_latency)
       repair_latency = when - fabric_cell.start;
-    if (fabric_cell.tracked && when - fabric_cell.start > (in_repair ? REPAIR_TRACK_LIMIT :
-                                                                      TRACK_LIMIT)) begin
+    if (fabric_cell.tracked && when - fabric_cell.start > TRACK_LIMIT) begin
       fail($sformatf(
            "cell %0d for port %0d class %0d took %0d cycles",
            fabric_cell.id,
@@ -395,6 +395,12 @@ module tb_flo_cm #(
     end
 
     // charge the output module's locations and schedule their returns
+    if (lose_notice[om]) begin
+      lose_notice[om] = 1'b0;
+      notice_lost_due[om] = 1'b1;
+      lost++;
+      return;
+    end
     for (int port = 0; port < MOD_PORTS; port++) begin
       bit member = fabric_cell.mc ? fabric_cell.map[om*MOD_PORTS+port] : (port == slot);
       if (member) begin
@@ -430,7 +436,12 @@ module tb_flo_cm #(
 
   // one return per port and slot, the oldest due one of a class not held
   task automatic drive_returns();
-    s_ret_vld = '0;
+    s_ret_vld  = '0;
+    lost_ports = '0;
+    for (int om = 0; om < MODULES; om++) begin
+      if (notice_lost_due[om]) lost_ports[om*MOD_PORTS+:MOD_PORTS] = '1;
+      notice_lost_due[om] = 1'b0;
+    end
     if (!read_cycle) return;
     for (int om = 0; om < MODULES; om++) begin
       for (int port = 0; port < MOD_PORTS; port++) begin
@@ -441,6 +452,7 @@ module tb_flo_cm #(
             if (lose[om][port][item.cls]) begin
               lose[om][port][item.cls] = 1'b0;
               om_count[om][port][item.cls][item.mc]--;
+              lost_ports[om*MOD_PORTS+port] = 1'b1;
               lost++;
               break;
             end
@@ -486,16 +498,6 @@ module tb_flo_cm #(
     probe_turn++;
   endtask
 
-  task automatic start_repair();
-    @(negedge clk);
-    sample_outputs();
-    repair_start = 1'b1;
-    drive_inputs();
-    drive_returns();
-    drive_loc_empty();
-    step();
-    repair_start = 1'b0;
-  endtask
 
   // outputs are sampled at the falling edge, before the inputs are driven
   task automatic sample_outputs();
@@ -575,39 +577,45 @@ module tb_flo_cm #(
     drive_loc_empty();
   endtask
 
+  // pending OM locations of output 0 seen since the last call
+  logic [MOD_PORTS*CLASSES-1:0] pending_seen;
+  logic [MODULES-1:0] om_repairing;
+  for (genvar om = 0; om < MODULES; om++) begin : g_repairing
+    assign om_repairing[om] = dut.g_out[om].u_sched.pending_reg != '0;
+  end
+  task automatic watch_repair();
+    step();
+    pending_seen |= dut.g_out[0].u_sched.pending_reg;
+    if (om_repairing[MODULES-1:1] != '0) fail("repair of an output not named by a loss");
+  endtask
+
   // At OM_LOC_CAP 0 a lost return leaves a location at its reserved cell for
-  // good. The repair clears it without waiting for the module to empty, and
-  // class 0 elsewhere keeps its latency meanwhile.
+  // good. The CM repairs the port that the lost lane names, at once and in
+  // service, and class 0 elsewhere keeps its latency meanwhile.
   task automatic repair_cap_zero();
     int cls = CLASSES - 1;
     int begun;
     om_loc_cap = '0;
     repeat (20) step();
     lose[0][0][cls] = 1'b1;
-    for (int index = 0; index < 4; index++) pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
-    repeat (300) step();
-    if (lost != 1 || copies_due != 3) begin
-      fail($sformatf("cap 0: %0d returns lost and %0d copies held, want 1 and 3", lost, copies_due
-           ));
-    end
     in_repair = 1'b1;
     repair_latency = 0;
-    start_repair();
+    pending_seen = '0;
+    for (int index = 0; index < 4; index++) pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
     begun = cycle;
-    class0_probe(0);
-    while (!repaired && cycle < begun + 400) begin
-      step();
-      if ((cycle - begun) % 16 == 0) class0_probe(0);
+    // probes far enough apart for a location that holds one cell in its OM
+    while ((copies_due != 0 || lost != 1 || !repaired) && cycle < begun + 600) begin
+      watch_repair();
+      if (cycle - begun < 160 && (cycle - begun) % 32 == 0) class0_probe(0);
     end
-    $display("cap 0: location repaired in %0d cycles", cycle - begun);
-    while (copies_due > 3 && cycle < begun + 400) step();
     in_repair = 1'b0;
-    $display("RESULT cm_repair cap0 repaired=%0d class0_latency_max=%0d limit=%0d", cycle - begun,
-             repair_latency, REPAIR_TRACK_LIMIT);
-    if (!repaired) fail("cap 0: repair not done in 400 cycles");
-    if (cycle - begun > 40) fail("cap 0: repair of an empty location above 40 cycles");
-    while (copies_due != 0 && cycle < begun + 2000) step();
-    if (copies_due != 0) fail($sformatf("cap 0: %0d copies left after the repair", copies_due));
+    $display("RESULT cm_repair cap0 delivered=%0d class0_latency_max=%0d limit=%0d", cycle - begun,
+             repair_latency, TRACK_LIMIT);
+    if (lost != 1) fail($sformatf("cap 0: %0d returns lost, want 1", lost));
+    if (copies_due != 0) fail($sformatf("cap 0: %0d copies held after the repair", copies_due));
+    if (pending_seen != {{(MOD_PORTS - 1) * CLASSES{1'b0}}, {CLASSES{1'b1}}}) begin
+      fail($sformatf("cap 0: locations %h repaired, want the classes of port 0", pending_seen));
+    end
     repeat (100) step();
     if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
       fail("cap 0: output 0 counts not zero after the repair");
@@ -615,9 +623,10 @@ module tb_flo_cm #(
     repeat (20) step();
   endtask
 
-  // A paused pair fills its class share of the OM bank. A lost return on
-  // another location of that bank is repaired while the pause lasts, and only
-  // the paused location waits for its end.
+  // A paused pair fills its class share of the OM bank. A lost return of
+  // another port is repaired while the pause lasts. A lost drop notice names
+  // every port of the output, and then only the paused location waits for
+  // the end of the pause.
   task automatic repair_paused_pair();
     int cls = CLASSES - 1;
     int begun;
@@ -627,27 +636,36 @@ module tb_flo_cm #(
       pending[0].push_back(unicast_cell(0, 1, cls, 1'b0));
     repeat (200) step();
     held = copies_due;
-    lose[0][0][cls] = 1'b1;
-    pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
-    repeat (100) step();
-    if (lost != 2 || copies_due != held) begin
-      fail($sformatf(
-           "paused pair: %0d returns lost and %0d copies held, want 2 and %0d",
-           lost,
-           copies_due,
-           held
-           ));
-    end
     in_repair = 1'b1;
     repair_latency = 0;
-    start_repair();
+
+    // lost return of port 0
+    lose[0][0][cls] = 1'b1;
+    for (int index = 0; index < 4; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
     begun = cycle;
-    for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
-    class0_probe(-1);
     repeat (300) begin
-      step();
+      watch_repair();
       if ((cycle - begun) % 16 == 0) class0_probe(-1);
     end
+    if (lost != 2) fail($sformatf("paused pair: %0d returns lost, want 2", lost));
+    if (!repaired || copies_due != held) begin
+      fail($sformatf(
+           "paused pair: lost return not repaired, %0d copies held, want %0d", copies_due, held));
+    end
+
+    // lost drop notice of a cell to port 0
+    lose_notice[0] = 1'b1;
+    pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    repeat (100) begin
+      watch_repair();
+      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+    end
+    for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    repeat (200) begin
+      watch_repair();
+      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+    end
+    if (lost != 3) fail($sformatf("paused pair: %0d losses, want 3", lost));
     if (repaired) fail("paused pair: repair done while the pause lasts");
     if (dut.g_out[0].u_sched.pending_reg != 1 << (1 * CLASSES + cls)) begin
       fail($sformatf(
@@ -660,11 +678,11 @@ module tb_flo_cm #(
     end
     in_repair = 1'b0;
     $display("RESULT cm_repair paused_pair class0_latency_max=%0d limit=%0d", repair_latency,
-             REPAIR_TRACK_LIMIT);
+             TRACK_LIMIT);
     hold[0][1][cls] = 1'b0;
     begun = cycle;
     while (!repaired && cycle < begun + 400) step();
-    $display("paused pair: repaired %0d cycles after the pause", cycle - begun);
+    $display("RESULT cm_repair paused_pair repaired_after_pause=%0d", cycle - begun);
     if (!repaired) fail("paused pair: repair not done after the pause");
     while (copies_due != 0 && cycle < begun + 2000) step();
     if (copies_due != 0) fail($sformatf("paused pair: %0d copies left", copies_due));
@@ -682,7 +700,7 @@ module tb_flo_cm #(
     s_ret_vld = '0;
     s_ret_payload = '0;
     om_loc_empty = '1;
-    repair_start = 1'b0;
+    lost_ports = '0;
     om_loc_cap = CAP_W'(OM_LOC_CAP_RESET);
     for (int cls = 0; cls < CLASSES; cls++) om_class_cap[cls*CAP_W+:CAP_W] = CAP_W'(OM_CLASS_SHARE);
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));

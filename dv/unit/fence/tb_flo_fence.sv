@@ -26,7 +26,6 @@ module tb_flo_fence;
   logic [CENTERS-1:0] cm_empty = '0;
   logic [CENTERS-1:0] cm_repaired;
   wire [CENTERS-1:0] resync_im;
-  wire [CENTERS-1:0] repair_start;
   wire [CENTERS-1:0] repair;
   wire [CENTERS-1:0] cm_enable;
   wire [CENTERS-1:0] fence_status;
@@ -50,7 +49,6 @@ module tb_flo_fence;
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync_im),
-      .repair_start(repair_start),
       .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
@@ -59,8 +57,8 @@ module tb_flo_fence;
 
   always #5 clk = ~clk;
 
-  // center module model: its OM locations are repaired LOC_CYCLES after a
-  // start, or later while loc_held keeps one of them under repair
+  // center module model: the OM locations that a loss names are repaired
+  // LOC_CYCLES after it, or later while loc_held keeps one of them waiting
   localparam int LOC_CYCLES = 20;
   logic [CENTERS-1:0] loc_held = '0;
   int loc_wait[CENTERS];
@@ -70,7 +68,7 @@ module tb_flo_fence;
       if (rst) begin
         cm_repaired[center] <= 1'b1;
         loc_wait[center] <= 0;
-      end else if (repair_start[center]) begin
+      end else if (cm_lost[center]) begin
         cm_repaired[center] <= 1'b0;
         loc_wait[center] <= LOC_CYCLES;
       end else if (loc_wait[center] != 0) begin
@@ -98,7 +96,7 @@ module tb_flo_fence;
   int spared = 0;
   int refused = 0;
   int cleared_im = 0;
-  int starts = 0;
+  int losses = 0;
   int seed;
 
   always_ff @(posedge clk) begin
@@ -214,33 +212,27 @@ module tb_flo_fence;
     cycle();
     cm_lost = '0;
     if (repair != CENTERS'(1)) fail("lost return not marked for repair");
-    if (repair_start != '0) fail("repair started on a module in service");
+    if (cm_enable != '1) fail("module left service without a request");
     soft_write = CENTERS'(1);
     soft_write_vld = 1;
     @(posedge clk);
     #1;
     soft_write_vld = 0;
     repeat (GUARD + 40) begin
-      if (repair_start[0]) starts++;
       if (resync_im[0]) cleared_im++;
       cycle();
     end
-    if (starts != 1) fail($sformatf("%0d repair starts, want 1", starts));
     if (cleared_im != 0) fail("IM counts cleared before the OM locations were repaired");
     if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended early");
     software('0);
     repeat (3) cycle();
     if (draining != CENTERS'(1) || cm_enable[0]) fail("repair cut short by a 0 request");
 
-    // another loss restarts the OM locations
+    // another loss names more locations
     cm_lost = CENTERS'(1);
     cycle();
     cm_lost = '0;
-    repeat (5) begin
-      if (repair_start[0]) starts++;
-      cycle();
-    end
-    if (starts != 2) fail($sformatf("%0d repair starts after a second loss, want 2", starts));
+    repeat (5) cycle();
     loc_held = '0;
     repeat (LOC_CYCLES + GUARD + 20) begin
       if (resync_im[0]) cleared_im++;
@@ -249,8 +241,8 @@ module tb_flo_fence;
     if (cleared_im != 1 || repair != '0) fail($sformatf("IM counts cleared %0d times", cleared_im));
     if (cm_enable != '1 || draining != '0) fail("module not back in service after the repair");
 
-    // a loss while the IMs' counts wait for the module to empty starts the
-    // OM locations again
+    // a loss while the IMs' counts wait for the module to empty sends it back
+    // to wait for the OM locations
     cm_empty = '0;
     software(CENTERS'(4));
     cm_lost = CENTERS'(4);
@@ -260,7 +252,7 @@ module tb_flo_fence;
     cm_lost = CENTERS'(4);
     cycle();
     cm_lost = '0;
-    if (!repair_start[2] && cm_repaired[2]) fail("no restart for a loss during the drain");
+    if (cm_repaired[2]) fail("locations not under repair after a loss during the drain");
     cm_empty   = '1;
     cleared_im = 0;
     repeat (LOC_CYCLES + GUARD + 20) begin
@@ -308,7 +300,7 @@ module tb_flo_fence;
       if ($urandom_range(0, 63) == 0) cm_lost[$urandom_range(0, CENTERS-1)] = 1'b1;
       if ($urandom_range(0, 15) == 0) cm_empty[$urandom_range(0, CENTERS-1)] ^= 1'b1;
       if ($urandom_range(0, 15) == 0) loc_held[$urandom_range(0, CENTERS-1)] ^= 1'b1;
-      if (repair_start != '0) starts++;
+      if (cm_lost != '0) losses++;
       if (resync_im != '0) cleared_im++;
       if (step == RANDOM_CYCLES / 2) begin
         rst = 1;
@@ -324,8 +316,8 @@ module tb_flo_fence;
     repeat (3) cycle();
 
     $display(
-        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d repair starts, %0d IM clears, %0d errors",
-        autos, spared, refused, starts, cleared_im, errors);
+        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d losses, %0d IM clears, %0d errors",
+        autos, spared, refused, losses, cleared_im, errors);
     if (autos == 0 || spared == 0 || refused == 0 || cleared_im < 3) fail("a case did not run");
     if (errors != 0) $fatal(1, "FAIL tb_flo_fence");
     $display("PASS tb_flo_fence");
