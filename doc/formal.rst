@@ -72,7 +72,10 @@ of its (CM, port) banks, with the OM caps. After a lost return a count
 exceeds its cells by the returns lost, until the location's repair clears
 it. The scheduler picks no cell for a location under repair, clears it only
 with none of its cells held or on the way, and then takes exactly that
-location's pool cells off its bank and class counts.
+location's pool cells off its bank and class counts. Every location whose
+count a lost return left too high is under repair. The cover job
+``cm_sched_reach`` reaches the clear of such a location in step 18, so the
+repair is not proved vacuously.
 
 One center module per queue. For every IM queue, the copies granted and not
 returned sit in one CM only, that CM is the queue's pinned CM, and the
@@ -221,9 +224,9 @@ Property                  Scope          Abstraction   Engine           Depth   
 ========================  =============  ============  ===============  =================  ======  ======  =====
 IM to CM credits          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    900 s
 one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded, 10        pass    49 s    900 s
-CM to OM credits, repair  flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    5 s     120 s
-OM location repaired      flo_cm_sched   1, 2, 4       smtbmc yices     cover, 24          pass    7 s     600 s
-class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    5 s     120 s
+CM to OM credits, repair  flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    6 s     120 s
+OM location repaired      flo_cm_sched   1, 2, 4       smtbmc yices     cover, 24          pass    6 s     600 s
+class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    6 s     120 s
 class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    900 s
 bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    900 s
 DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    900 s
@@ -270,8 +273,8 @@ one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass  
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 CM bank groups 0, 1, 3     flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
 IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  undecided, bounded 15   over 1,800 s
-fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    101 s
-fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     32 s
+fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    139 s
+fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     52 s
 =========================  ============  ===============  ==============  ======================  ===========
 
 ``fence_counts`` proves the fence and the credit counts in one slice
@@ -285,14 +288,14 @@ of five times its time or more. Since the credit block registers the
 ``resync`` request, the slice clears its shadow counts a cycle later as well
 and asserts that the module is still drained in that cycle, which the
 cycle the fence keeps the module out of service after the clear ensures.
-With the repair of the OM locations ahead of the clear, it passed in 101 s
-and ``fence_reach`` in 32 s, the two side by side. The dispatcher's induction keeps the registered
+With the repair of the OM locations ahead of the clear, it passed in 139 s
+and ``fence_reach`` in 52 s, the two side by side. The dispatcher's induction keeps the registered
 request clear as part of its count group, because its harness never
 resynchronizes.
 
 ``make formal-induct`` runs its jobs one after another. Those that pass took
-about 40 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
-fence 101 and 32 s). The CM bank's and the IM store's inductions do not
+about 41 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
+fence 139 and 52 s). The CM bank's and the IM store's inductions do not
 pass and are listed in ``dv/formal/known_issues.txt``. The CM bank's address
 group and the four groups of the IM store run to their limit of 30 minutes
 each (the IM store with about 6 GB), and ``induct/im_disp_reach`` reached
@@ -657,9 +660,9 @@ with one thread and a memory limit of 3 GB.
 ==============  =================================================  ==============  ======  =====
 Model           Size                                               States          Result  Time
 ==============  =================================================  ==============  ======  =====
-``protocol.m``  one IM with two inputs, two CMs, one OM port, one  680,763         pass    39 s
+``protocol.m``  one IM with two inputs, two CMs, one OM port, one  680,763         pass    44 s
                 class, three software actions, no fault
-``repair.m``    one CM under repair, one OM port with two          1,356,460       pass    23 s
+``repair.m``    one CM under repair, one OM port with two          1,356,460       pass    29 s
                 classes, three faults, three software actions
 ==============  =================================================  ==============  ======  =====
 
