@@ -382,10 +382,11 @@ and every location is repaired, it drains as for a fence, and once it has
 been drained past the guard interval and reports its banks and links empty,
 every IM clears its counts and pins toward it. A loss before that clear sends
 the CM back to wait for its locations. A fence request withdrawn during the
-repair takes effect after it. While a CM is under
-repair, the hold rule ignores every queue pinned to it (``repair`` into
+repair takes effect after it. While a lost CM-to-IM return of a CM is not
+yet cleared, the hold rule ignores every queue pinned to it (``repair`` into
 ``flo_im_queue``), because its in-flight count may stay too high and the hold
-would then last until the counts are cleared.
+would then last until the counts are cleared. A loss on the OM side leaves
+the IMs' counts exact and does not set ``repair``.
 
 Fence and flush
 ---------------

@@ -473,20 +473,26 @@ paused pair waits until the pause ends or the port is flushed, and the cells
 of that location held in k wait as long. No other location waits for it. A
 lost CM-to-IM return names no OM location.
 
-Module k stays under repair until the IMs' counts toward it are cleared as
-well, which needs k drained. Once k is draining and every OM location of k
-is repaired, k drains as for a fence. Once k has been draining for the guard
+A lost CM-to-IM return leaves an IM's count toward k too high, and only a
+drain of k can clear it. Until then the IMs neither hold nor move a queue
+pinned to k for its count, which may never reach 0. A lost OM-to-CM return
+or notice leaves the IMs' counts exact, and their queues are treated as
+usual.
+
+Once k is draining after any of these losses and every OM location of k is
+repaired, k drains as for a fence. Once k has been draining for the guard
 interval (17 cycles) and reports its banks and its input and output links
 empty for 12 cycles in a row, every IM clears its counts and pins toward k.
 The repair ends in the next cycle, and k goes to ``FENCE_STATUS`` or back to
-service as ``FENCE_REQ[k]`` holds in that cycle. ``DRAINING[k]`` stays 1
-during the repair whatever ``FENCE_REQ[k]`` holds, so a 0 written meanwhile
-takes effect afterwards. A lost return on a module already draining or
-fenced starts the same repair, and its drain then completes through the
-repair. Another loss blamed on k before the IMs' counts are cleared sends k
-back to wait for its OM locations. If hardware spares k as the last module
-in service, its OM locations are still repaired, and the IMs' counts toward
-k may stay too high until software fences another module and then k.
+service as ``FENCE_REQ[k]`` holds in that cycle. From the cycle in which k
+starts draining until the repair ends, ``DRAINING[k]`` stays 1 whatever
+``FENCE_REQ[k]`` holds, so a 0 written meanwhile takes effect afterwards. A
+lost return on a module already draining or fenced starts the same repair,
+and its drain then completes through the repair. Another loss blamed on k
+before the IMs' counts are cleared sends k back to wait for its OM locations.
+If hardware spares k as the last module in service, or no fence is requested,
+its OM locations are still repaired, and the IMs' counts toward k may stay
+too high until software fences k (for the last module, after another one).
 
 The fence keeps k out of service for the whole repair, also for a loss that
 only an OM location can have suffered. While a paused pair holds a location

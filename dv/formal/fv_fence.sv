@@ -80,6 +80,7 @@ module fv_fence #(
   // fence
   logic [CENTERS-1:0] cm_enable;
   logic [CENTERS-1:0] cm_lost;
+  logic [CENTERS-1:0] im_lost;
   logic [CENTERS-1:0] resync;
   logic [CENTERS-1:0] repair;
 
@@ -96,6 +97,7 @@ module fv_fence #(
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
+      .im_lost     (im_lost),
       .cm_empty    (cm_empty),
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
@@ -108,7 +110,8 @@ module fv_fence #(
 
   // a return lost on its way is reported against its module in that cycle
   for (genvar j = 0; j < CENTERS; j++) begin : g_lost
-    assign cm_lost[j] = (|ret_lost[j*MODULES+:MODULES]) || lost_elsewhere[j];
+    assign im_lost[j] = |ret_lost[j*MODULES+:MODULES];
+    assign cm_lost[j] = im_lost[j] || lost_elsewhere[j];
   end
 
   logic [CENTERS*CLASSES*PORTS-1:0] cred1_uc;

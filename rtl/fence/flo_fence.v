@@ -11,6 +11,7 @@ module flo_fence #(
     input  wire                       auto_fence,
     input  wire [        CENTERS-1:0] cm_fatal,
     input  wire [        CENTERS-1:0] cm_lost,
+    input  wire [        CENTERS-1:0] im_lost,
     input  wire [        CENTERS-1:0] cm_empty,
     input  wire [        CENTERS-1:0] cm_repaired,
     output wire [        CENTERS-1:0] cm_enable,
@@ -71,6 +72,7 @@ module flo_fence #(
       reg  [SETTLE_W-1:0] settle_reg;
       reg  [SETTLE_W-1:0] settle_next;
       reg                 repair_reg;
+      reg                 im_repair_reg;
       reg                 clear_im;
       wire                all_idle;
       wire [ MODULES-1:0] idle_slice;
@@ -152,15 +154,17 @@ module flo_fence #(
 
       always @(posedge clk) begin
         if (rst) begin
-          state_reg  <= STATE_SERVICE;
-          guard_reg  <= {GUARD_W{1'b0}};
+          state_reg <= STATE_SERVICE;
+          guard_reg <= {GUARD_W{1'b0}};
           settle_reg <= {SETTLE_W{1'b0}};
           repair_reg <= 1'b0;
+          im_repair_reg <= 1'b0;
         end else begin
-          state_reg  <= state_next;
-          guard_reg  <= guard_next;
+          state_reg <= state_next;
+          guard_reg <= guard_next;
           settle_reg <= settle_next;
           repair_reg <= cm_lost[center] || (repair_reg && !clear_im);
+          im_repair_reg <= im_lost[center] || (im_repair_reg && !clear_im);
         end
       end
 
@@ -168,7 +172,8 @@ module flo_fence #(
       assign fence_status[center] = (state_reg == STATE_FENCED);
       assign draining[center]     = (state_reg != STATE_SERVICE) && (state_reg != STATE_FENCED);
       assign resync_im[center]    = clear_im;
-      assign repair[center]       = repair_reg;
+      // only a loss on the way to an IM leaves the IMs' counts toward it wrong
+      assign repair[center]       = im_repair_reg;
     end
   endgenerate
 

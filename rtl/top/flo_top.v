@@ -110,6 +110,7 @@ module flo_top #(
   wire [                            MODULES-1:0] im_fatal_range;
   wire [                            MODULES-1:0] disp_fatal_range;
   wire [                            CENTERS-1:0] cm_lost;
+  wire [                            CENTERS-1:0] im_side_lost;
   wire [                            CENTERS-1:0] cm_empty;
   wire [                            CENTERS-1:0] cm_repaired;
   wire [                            CENTERS-1:0] resync_im;
@@ -934,6 +935,7 @@ module flo_top #(
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
+      .im_lost     (im_side_lost),
       .cm_empty    (cm_empty),
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
@@ -958,7 +960,8 @@ module flo_top #(
         assign im_side[module_index] = im_lost[module_index*CENTERS+blamed];
       end
 
-      assign cm_lost[blamed]  = (|im_side) || cm_side_lost[blamed];
+      assign im_side_lost[blamed] = |im_side;
+      assign cm_lost[blamed] = (|im_side) || cm_side_lost[blamed];
       assign cm_fatal[blamed] = cm_fatal_range[blamed] || cm_lost[blamed];
 
       flo_err_record #(

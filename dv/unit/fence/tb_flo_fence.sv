@@ -23,6 +23,7 @@ module tb_flo_fence;
   logic auto_fence = 1'b0;
   logic [CENTERS-1:0] cm_fatal = '0;
   logic [CENTERS-1:0] cm_lost = '0;
+  logic [CENTERS-1:0] im_lost = '0;
   logic [CENTERS-1:0] cm_empty = '0;
   logic [CENTERS-1:0] cm_repaired;
   wire [CENTERS-1:0] resync_im;
@@ -45,6 +46,7 @@ module tb_flo_fence;
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
+      .im_lost     (im_lost),
       .cm_empty    (cm_empty),
       .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
@@ -209,8 +211,10 @@ module tb_flo_fence;
     cm_empty = '1;
     loc_held = CENTERS'(1);
     cm_lost = CENTERS'(1);
+    im_lost = CENTERS'(1);
     cycle();
     cm_lost = '0;
+    im_lost = '0;
     if (repair != CENTERS'(1)) fail("lost return not marked for repair");
     if (cm_enable != '1) fail("module left service without a request");
     soft_write = CENTERS'(1);
@@ -280,6 +284,19 @@ module tb_flo_fence;
     cm_idle = '1;
     cycle();
 
+    // a loss on the way from an OM leaves the IMs' counts exact, so their hold
+    // and move rules keep treating the module as usual
+    cm_lost = CENTERS'(8);
+    cycle();
+    cm_lost = '0;
+    repeat (LOC_CYCLES + 5) cycle();
+    if (repair != '0 || cm_enable != '1) fail("an OM-side loss marked the IMs' counts for repair");
+    software(CENTERS'(8));
+    repeat (LOC_CYCLES + GUARD + 40) cycle();
+    if (fence_status != CENTERS'(8) || repair != '0) fail("fence after an OM-side loss not done");
+    software('0);
+    cycle();
+
     // random errors, requests and idle reports
     for (int step = 0; step < RANDOM_CYCLES; step++) begin
       if ($urandom_range(0, 15) == 0) auto_fence = $urandom_range(0, 3) != 0;
@@ -297,7 +314,11 @@ module tb_flo_fence;
           cm_idle[bit_index] = $urandom_range(0, 3) != 0;
         end
       end
-      if ($urandom_range(0, 63) == 0) cm_lost[$urandom_range(0, CENTERS-1)] = 1'b1;
+      if ($urandom_range(0, 63) == 0) begin
+        automatic int center = $urandom_range(0, CENTERS - 1);
+        cm_lost[center] = 1'b1;
+        im_lost[center] = $urandom_range(0, 1);
+      end
       if ($urandom_range(0, 15) == 0) cm_empty[$urandom_range(0, CENTERS-1)] ^= 1'b1;
       if ($urandom_range(0, 15) == 0) loc_held[$urandom_range(0, CENTERS-1)] ^= 1'b1;
       if (cm_lost != '0) losses++;
@@ -312,6 +333,7 @@ module tb_flo_fence;
       soft_write_vld = 0;
       cm_fatal = '0;
       cm_lost = '0;
+      im_lost = '0;
     end
     repeat (3) cycle();
 
