@@ -273,29 +273,29 @@ one CM per queue           flo_im_disp   smtbmc both      k-induction, 1  pass  
 CM bank order and reuse    flo_cm_bank   smtbmc bitwuzla  k-induction, 1  undecided, bounded 12   over 1,800 s
 CM bank groups 0, 1, 3     flo_cm_bank   smtbmc bitwuzla  k-induction, 1  pass                    up to 400 s
 IM queue order and reuse   flo_im_store  smtbmc both      k-induction, 1  undecided, bounded 15   over 1,800 s
-fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    139 s
-fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     52 s
+fence and credit counts    flo_fence     smtbmc bitwuzla  k-induction, 1  pass                    106 s
+fence resync reached       flo_fence     smtbmc bitwuzla  cover, 40       reached in cycle 33     30 s
 =========================  ============  ===============  ==============  ======================  ===========
 
 ``fence_counts`` proves the fence and the credit counts in one slice
 (abstraction 14). It needs helper invariants that tie the fence's guard and
 settle counters to the cycles since the module was last enabled, and the
-copies of the model to the shadow of ``fv_im_credit``. At depth 4 with
-fewer of these invariants it passed in 351 s. ``fence_reach`` shows that
-a resynchronization after a lost return is reached, in cycle 33, so the
-drained condition is not met vacuously. Both ran alone, and each has a limit
-of five times its time or more. Since the credit block registers the
-``resync`` request, the slice clears its shadow counts a cycle later as well
-and asserts that the module is still drained in that cycle, which the
-cycle the fence keeps the module out of service after the clear ensures.
-With the repair of the OM locations ahead of the clear, it passed in 139 s
-and ``fence_reach`` in 52 s, the two side by side. The dispatcher's induction keeps the registered
-request clear as part of its count group, because its harness never
-resynchronizes.
+copies of the model to the shadow of ``fv_im_credit``. At depth 4 with fewer
+of these invariants it passed in 351 s. ``fence_reach`` shows that a
+resynchronization after a lost return is reached, in cycle 33, so the drained
+condition is not met vacuously. Both ran alone, and each has a limit of five
+times its time or more. Since the credit block registers the ``resync``
+request, the slice clears its shadow counts a cycle later as well and asserts
+that the module is still drained in that cycle, which the cycle the fence
+keeps the module out of service after the clear ensures. With the repair of
+the OM locations ahead of the clear, it passed in 106 s and ``fence_reach``
+in 30 s, the two side by side. The dispatcher's induction keeps the
+registered request clear as part of its count group, because its harness
+never resynchronizes.
 
 ``make formal-induct`` runs its jobs one after another. Those that pass took
-about 41 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
-fence 139 and 52 s). The CM bank's and the IM store's inductions do not
+about 40 minutes together (the OM bank 1,462 s, the dispatcher 805 s and the
+fence 106 and 30 s). The CM bank's and the IM store's inductions do not
 pass and are listed in ``dv/formal/known_issues.txt``. The CM bank's address
 group and the four groups of the IM store run to their limit of 30 minutes
 each (the IM store with about 6 GB), and ``induct/im_disp_reach`` reached
