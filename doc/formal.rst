@@ -283,8 +283,8 @@ settle counters to the cycles since the module was last enabled, and the
 copies of the model to the shadow of ``fv_im_credit``. At depth 4 with fewer
 of these invariants it passed in 351 s. ``fence_reach`` shows that a
 resynchronization after a lost return is reached, in cycle 33, so the drained
-condition is not met vacuously. Both ran alone, and each has a limit of five
-times its time or more. Since the credit block registers the ``resync``
+condition is not met vacuously. Each has a limit of five times its time or
+more. Since the credit block registers the ``resync``
 request, the slice clears its shadow counts a cycle later as well and asserts
 that the module is still drained in that cycle, which the cycle the fence
 keeps the module out of service after the clear ensures. With the repair of
