@@ -180,6 +180,7 @@ module tb_flo_cm #(
   // drop notice lost
   bit lose[MODULES][MOD_PORTS][CLASSES];
   bit lose_notice[MODULES];
+  logic [MODULES*MOD_PORTS-1:0] lane_error = '0;
   bit notice_lost_due[MODULES];
   int lost = 0;
 
@@ -437,7 +438,8 @@ module tb_flo_cm #(
   // one return per port and slot, the oldest due one of a class not held
   task automatic drive_returns();
     s_ret_vld  = '0;
-    lost_ports = '0;
+    lost_ports = lane_error;
+    lane_error = '0;
     for (int om = 0; om < MODULES; om++) begin
       if (notice_lost_due[om]) lost_ports[om*MOD_PORTS+:MOD_PORTS] = '1;
       notice_lost_due[om] = 1'b0;
@@ -489,11 +491,12 @@ module tb_flo_cm #(
   // one tracked class-0 cell into each output module, from a source of its
   // own, to a port other than the one under test
   int probe_turn = 0;
-  task automatic class0_probe(int skip_port);
+  task automatic class0_probe(int skip_port, int skip_om = -1);
     for (int om = 0; om < MODULES; om++) begin
       int dest = om * MOD_PORTS + (om + probe_turn) % MOD_PORTS;
       if (dest == skip_port) dest = om * MOD_PORTS + (om + probe_turn + 1) % MOD_PORTS;
-      if (dest != skip_port) pending[om].push_back(unicast_cell(om, dest, 0, 1'b1));
+      if (om != skip_om && dest != skip_port)
+        pending[om].push_back(unicast_cell(om, dest, 0, 1'b1));
     end
     probe_turn++;
   endtask
@@ -589,6 +592,35 @@ module tb_flo_cm #(
     if (om_repairing[MODULES-1:1] != '0) fail("repair of an output not named by a loss");
   endtask
 
+  // An idle return lane with an uncorrectable error names its port right
+  // after a cell of that port was picked, at each offset from the pick. The
+  // cell is still on the link, and the settling window must wait for it and
+  // for its return, or the count would be cleared under it and then go below
+  // zero.
+  task automatic repair_in_flight();
+    int cls = CLASSES - 1;
+    int waited;
+    for (int offset = 0; offset < 8; offset++) begin
+      repeat (40) step();
+      pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
+      waited = 0;
+      while (!(dut.g_out[0].u_sched.pick_vld && dut.g_out[0].u_sched.pick_slot == 0) && waited < 200)
+      begin
+        step();
+        waited++;
+      end
+      repeat (offset) step();
+      lane_error[0] = 1'b1;
+      repeat (200) step();
+      if (copies_due != 0) fail($sformatf("loss %0d cycles after a pick: copies held", offset));
+      if (dut.g_out[0].u_sched.pending_reg != '0)
+        fail($sformatf("loss %0d cycles after a pick: location not repaired", offset));
+    end
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("loss after a pick: output 0 counts not zero");
+  endtask
+
   // At OM_LOC_CAP 0 a lost return leaves a location at its reserved cell for
   // good. The CM repairs the port that the lost lane names, at once and in
   // service, and class 0 elsewhere keeps its latency meanwhile.
@@ -645,7 +677,7 @@ module tb_flo_cm #(
     begun = cycle;
     repeat (300) begin
       watch_repair();
-      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+      if ((cycle - begun) % 16 == 0) class0_probe(0);
     end
     if (lost != 2) fail($sformatf("paused pair: %0d returns lost, want 2", lost));
     if (!repaired || copies_due != held) begin
@@ -658,12 +690,12 @@ module tb_flo_cm #(
     pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
     repeat (100) begin
       watch_repair();
-      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+      if ((cycle - begun) % 16 == 0) class0_probe(-1, 0);
     end
     for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
     repeat (200) begin
       watch_repair();
-      if ((cycle - begun) % 16 == 0) class0_probe(-1);
+      if ((cycle - begun) % 16 == 0) class0_probe(-1, 0);
     end
     if (lost != 3) fail($sformatf("paused pair: %0d losses, want 3", lost));
     if (repaired) fail("paused pair: repair done while the pause lasts");
@@ -790,6 +822,7 @@ module tb_flo_cm #(
     end
     if (seen_fatal != 1) fail($sformatf("drop notices %0d, want 1", seen_fatal));
 
+    repair_in_flight();
     repair_cap_zero();
     repair_paused_pair();
 
