@@ -359,8 +359,8 @@ when it holds no cell, no cell is on its way to it and no credit return from it
 is in flight. ``INT_RAW.FENCE_DONE`` is set in the same cycle. Writing 0 to
 the request bit returns the center module to service at once, also while it
 is still draining, except while module k is under repair (see Lost returns
-below), when the 0 takes effect at the end of the repair. Traffic goes on through the other center modules with no
-loss, duplication or reordering. A request while a drain is under way for
+below), when the 0 takes effect at the end of the repair. Traffic goes on
+through the other center modules with no loss, duplication or reordering. A request while a drain is under way for
 another module is independent of it. A module is in service while its
 ``FENCE_REQ`` bit is 0, and software must keep at least one module in service.
 
@@ -448,18 +448,56 @@ the lane came from (CM to IM) or went to (OM to CM). It sets
 ``AUTO_FENCE`` set, hardware fences k under the rules above, and software
 otherwise writes 1 to ``FENCE_REQ[k]``.
 
-Once k has been draining for the guard interval (17 cycles) and reports its
-banks and its input and output links empty for 12 cycles in a row, every IM
-clears its counts and pins toward k. When every OM then reports its banks of
-k empty for 12 cycles, k's counts of those OM locations are cleared too. The
-repair then ends, and k goes to ``FENCE_STATUS`` or back to service as
-``FENCE_REQ[k]`` holds at that time. ``DRAINING[k]`` stays 1 during the
-repair whatever ``FENCE_REQ[k]`` holds, so a 0 written meanwhile takes effect
-afterwards. The repair waits while k holds cells for a paused pair, as a
-drain does. A lost return on a module already draining starts the same
-repair, and its drain then completes through the repair. If hardware spares k
-as the last module in service, k stays in service with counts that may be too
-high, until software fences another module and then k.
+A lost OM-to-CM return or drop notice leaves k's count of one OM location
+one too high, and the location is not known. An OM location is the unicast
+and multicast cells of one (output module o, port, class) that o holds from
+k. The lane names part of it: a return lane belongs to one port of o, and a
+drop notice lane to o. Every class of that port, or every location of o for a
+notice, is then repaired in k, each location on its own:
+
+#. k stops sending cells of the location to o. A multicast cell with a member
+   port whose location is under repair waits as well, and so do the
+   multicast cells of its class behind it in k for o.
+#. Once o has held no cell of the location from k for 12 cycles in a row,
+   which covers the cells still on the link and the returns and drop notices
+   still on their way back, k clears its count of the location.
+#. k sends cells of the location again.
+
+This repair starts with the loss, whether k is in service, draining or
+fenced, and a later loss adds the locations it names. Only the cells in k
+of a location under repair are held. A location whose port is not paused is
+sent cells again at most 16 cycles after its last cell has left o, or after
+the loss if o holds none of its cells, so a class-0 cell in k for it waits
+at most that much longer than usual. The repair of a location held by a
+paused pair waits until the pause ends or the port is flushed, and the cells
+of that location held in k wait as long. No other location waits for it. A
+lost CM-to-IM return names no OM location.
+
+A lost CM-to-IM return leaves an IM's count toward k too high, and only a
+drain of k can clear it. Until then the IMs neither hold nor move a queue
+pinned to k for its count, which may never reach 0. A lost OM-to-CM return
+or notice leaves the IMs' counts exact, and their queues are treated as
+usual.
+
+Once k is draining after any of these losses and every OM location of k is
+repaired, k drains as for a fence. Once k has been draining for the guard
+interval (17 cycles) and reports its banks and its input and output links
+empty for 12 cycles in a row, every IM clears its counts and pins toward k.
+The repair ends in the next cycle, and k goes to ``FENCE_STATUS`` or back to
+service as ``FENCE_REQ[k]`` holds in that cycle. From the cycle in which k
+starts draining until the repair ends, ``DRAINING[k]`` stays 1 whatever
+``FENCE_REQ[k]`` holds, so a 0 written meanwhile takes effect afterwards. A
+lost return on a module already draining or fenced starts the same repair,
+and its drain then completes through the repair. Another loss blamed on k
+before the IMs' counts are cleared sends k back to wait for its OM locations.
+If hardware spares k as the last module in service, or no fence is requested,
+its OM locations are still repaired, and the IMs' counts toward k may stay
+too high until software fences k (for the last module, after another one).
+
+The fence keeps k out of service for the whole repair, also for a loss that
+only an OM location can have suffered. While a paused pair holds a location
+of k, k therefore stays out of service for as long as the pause, and the
+other traffic runs on m - 1 center modules.
 
 ==========================  =============================  ==============================  =====================
 Error                       Lost                           Held, and for how long          Software
@@ -470,10 +508,13 @@ control error on a link     the cell only                  nothing              
 from CM k into OM o
 control error on reading    the cell only                  nothing                         nothing to do
 the bank of IM b
-lost return or drop notice  nothing more: counts toward k  k drains and stays out of       with ``AUTO_FENCE``
-from or to CM k             may stay too high until the    service until the repair ends,  clear, write 1 to
-                            repair                         while a pause holds k, as long  ``FENCE_REQ[k]``
-                                                           as the pause
+lost return or drop notice  nothing more: counts toward k  the cells in k of each OM        with ``AUTO_FENCE``
+from or to CM k             may stay too high until the    location named by the loss      clear, write 1 to
+                            repair                         until its repair ends, those    ``FENCE_REQ[k]``
+                                                           of a paused pair until the
+                                                           pause ends. k stays out of
+                                                           service until the repair
+                                                           ends.
 control fields of a cell    the cell, and the bank may     until reset                     reset the block
 written into an IM bank     stay inconsistent
 counter out of range, full  undefined                      until reset                     reset the block
@@ -654,6 +695,8 @@ fence request while a drain is under way    each module's drain is independent
 request cleared while draining              the module returns to service at once, or at the
                                             end of a repair under way
 lost return and a drain of that module      the drain completes through the repair
+lost return during a repair of that module  the locations it names are repaired as well, and
+                                            the IMs' counts wait for them
 lost return on the last module in service   the module stays in service under repair
 control double error on a link and          the cell is dropped and reversed, nothing is
 ``AUTO_FENCE`` set                          fenced
@@ -917,9 +960,30 @@ register and every dispatcher's grant stage and the report to come back, and the
 declares j fenced when every dispatcher reports idle. A new request restarts
 the wait. Each center module reports its fatal errors to ``flo_fence`` as a
 pulse, together with the OM input links from it: a control error or a
-counter out of range in CM j, and a control error at any OM input from CM j. A pin is released only by a return from the center module, never
-when the cell is sent, and a fenced center module keeps taking returns from
-the output modules.
+counter out of range in CM j, and a control error at any OM input from CM j.
+A pin is released only by a return from the center module, never when the
+cell is sent, and a fenced center module keeps taking returns from the
+output modules.
+
+The repair after a lost return uses three more signals. The sequence is the
+one under Lost returns.
+
+====================  ====================  ========================================================
+Signal                Direction             Meaning
+====================  ====================  ========================================================
+``loc_empty``         OM to CM              per (CM j, port, class), OM o holds no cell of that
+                                            location from j, registered
+``lost_ports``        return lanes to CM    per (OM o, port), the return lane of that port or the
+                                            drop notice lane of o arrived at CM j with an
+                                            uncorrectable error in this cycle
+``repaired``          CM to fence unit      registered, no OM location of CM j is under repair, 0
+                                            from the cycle after a loss that names one
+====================  ====================  ========================================================
+
+The fence unit moves module j under repair to drain its IMs' counts only
+once ``repaired[j]`` is 1 with no loss blamed on j in that cycle, and it
+keeps j out of service for one more cycle after it asserts ``resync`` to the
+IMs.
 
 OM and egress
 ~~~~~~~~~~~~~

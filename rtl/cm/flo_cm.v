@@ -15,7 +15,9 @@ module flo_cm (
     s_ret_vld,
     s_ret_payload,
     s_drop,
-    resync,
+    om_loc_empty,
+    lost_ports,
+    repaired,
     om_loc_cap,
     om_class_cap,
     ecc_sbe_vld,
@@ -65,7 +67,9 @@ module flo_cm (
   input wire [MODULES*MOD_PORTS-1:0] s_ret_vld;
   input wire [MODULES*MOD_PORTS*RET_OC_W-1:0] s_ret_payload;
   input wire [MODULES-1:0] s_drop;
-  input wire resync;
+  input wire [MODULES*OM_LOCS-1:0] om_loc_empty;
+  input wire [MODULES*MOD_PORTS-1:0] lost_ports;
+  output wire repaired;
   input wire [CAP_W-1:0] om_loc_cap;
   input wire [CLASSES*CAP_W-1:0] om_class_cap;
   output wire [MODULES-1:0] ecc_sbe_vld;
@@ -86,6 +90,7 @@ module flo_cm (
   reg                                   phase_reg;
   reg                                   idle_reg;
   reg                                   fatal_range_reg;
+  reg                                   repaired_reg;
 
   wire                                  read_cycle = phase_reg == PHASE_READ;
 
@@ -118,16 +123,19 @@ module flo_cm (
   wire [MODULES*MOD_PORTS*RET_OC_W-1:0] ret_payload;
   wire [           MODULES*OM_LOCS-1:0] uc_room;
   wire [           MODULES*OM_LOCS-1:0] mc_room;
+  wire [                   MODULES-1:0] sched_repaired;
 
   always @(posedge clk) begin
     if (rst) begin
       phase_reg       <= PHASE_WRITE;
       fatal_range_reg <= 1'b0;
       idle_reg        <= 1'b0;
+      repaired_reg    <= 1'b1;
     end else begin
       phase_reg       <= ~phase_reg;
       fatal_range_reg <= (|overflow) || (|sched_range);
       idle_reg        <= !(|nonempty) && !(|s_link_vld) && !(|m_link_vld) && !(|pick_vld);
+      repaired_reg    <= (&sched_repaired) && !(|lost_ports);
     end
   end
 
@@ -205,7 +213,9 @@ module flo_cm (
           .mc_head_map  (mc_head_map[dst*MODULES*CLASSES*MOD_PORTS+:MODULES*CLASSES*MOD_PORTS]),
           .s_ret_vld    (ret_vld[dst*MOD_PORTS+:MOD_PORTS]),
           .s_ret_payload(ret_payload[dst*MOD_PORTS*RET_OC_W+:MOD_PORTS*RET_OC_W]),
-          .resync       (resync),
+          .loc_empty    (om_loc_empty[dst*OM_LOCS+:OM_LOCS]),
+          .lost_ports   (lost_ports[dst*MOD_PORTS+:MOD_PORTS]),
+          .repaired     (sched_repaired[dst]),
           .loc_cap      (om_loc_cap),
           .class_cap    (om_class_cap),
           .pick_vld     (pick_vld[dst]),
@@ -293,5 +303,6 @@ module flo_cm (
   assign drop_link   = in_drop;
   assign idle        = idle_reg;
   assign fatal_range = fatal_range_reg;
+  assign repaired    = repaired_reg;
 
 endmodule

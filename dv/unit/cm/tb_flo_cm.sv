@@ -48,6 +48,9 @@ module tb_flo_cm #(
   logic [MODULES*CLASS_W-1:0] drop_class;
   logic idle;
   logic fatal_range;
+  logic [MODULES*MOD_PORTS*CLASSES-1:0] om_loc_empty;
+  logic [MODULES*MOD_PORTS-1:0] lost_ports;
+  logic repaired;
 
   flo_cm #(
       .MOD_PORTS(MOD_PORTS),
@@ -80,7 +83,9 @@ module tb_flo_cm #(
       .ctl_sbe_port (ctl_sbe_port),
       .ctl_sbe_class(ctl_sbe_class),
       .s_drop       ('0),
-      .resync       (1'b0),
+      .om_loc_empty (om_loc_empty),
+      .lost_ports   (lost_ports),
+      .repaired     (repaired),
       .drop_link    (drop_link),
       .drop_vld     (drop_vld),
       .drop_port    (drop_port),
@@ -128,6 +133,8 @@ module tb_flo_cm #(
   endfunction
 
   int errors = 0;
+  bit in_repair = 1'b0;
+  int repair_latency = 0;
   int sent = 0;
   int delivered = 0;
   int copies_due = 0;
@@ -167,6 +174,15 @@ module tb_flo_cm #(
   } om_ret_t;
   om_ret_t om_pending[MODULES][MOD_PORTS][$];
   bit hold[MODULES][MOD_PORTS][CLASSES];
+
+  // the next return of a location marked here is lost on its way, and the
+  // next cell into an output module marked here is dropped there with its
+  // drop notice lost
+  bit lose[MODULES][MOD_PORTS][CLASSES];
+  bit lose_notice[MODULES];
+  logic [MODULES*MOD_PORTS-1:0] lane_error = '0;
+  bit notice_lost_due[MODULES];
+  int lost = 0;
 
   wire read_cycle = dut.phase_reg == PHASE_READ;
 
@@ -330,6 +346,8 @@ module tb_flo_cm #(
     delivered++;
     copies_due--;
     if (first_out < 0) first_out = when;
+    if (fabric_cell.tracked && in_repair && when - fabric_cell.start > repair_latency)
+      repair_latency = when - fabric_cell.start;
     if (fabric_cell.tracked && when - fabric_cell.start > TRACK_LIMIT) begin
       fail($sformatf(
            "cell %0d for port %0d class %0d took %0d cycles",
@@ -378,6 +396,12 @@ module tb_flo_cm #(
     end
 
     // charge the output module's locations and schedule their returns
+    if (lose_notice[om]) begin
+      lose_notice[om] = 1'b0;
+      notice_lost_due[om] = 1'b1;
+      lost++;
+      return;
+    end
     for (int port = 0; port < MOD_PORTS; port++) begin
       bit member = fabric_cell.mc ? fabric_cell.map[om*MOD_PORTS+port] : (port == slot);
       if (member) begin
@@ -413,7 +437,13 @@ module tb_flo_cm #(
 
   // one return per port and slot, the oldest due one of a class not held
   task automatic drive_returns();
-    s_ret_vld = '0;
+    s_ret_vld  = '0;
+    lost_ports = lane_error;
+    lane_error = '0;
+    for (int om = 0; om < MODULES; om++) begin
+      if (notice_lost_due[om]) lost_ports[om*MOD_PORTS+:MOD_PORTS] = '1;
+      notice_lost_due[om] = 1'b0;
+    end
     if (!read_cycle) return;
     for (int om = 0; om < MODULES; om++) begin
       for (int port = 0; port < MOD_PORTS; port++) begin
@@ -421,6 +451,13 @@ module tb_flo_cm #(
           om_ret_t item = om_pending[om][port][index];
           if (item.due <= cycle && !hold[om][port][item.cls]) begin
             om_pending[om][port].delete(index);
+            if (lose[om][port][item.cls]) begin
+              lose[om][port][item.cls] = 1'b0;
+              om_count[om][port][item.cls][item.mc]--;
+              lost_ports[om*MOD_PORTS+port] = 1'b1;
+              lost++;
+              break;
+            end
             s_ret_vld[om*MOD_PORTS+port] = 1'b1;
             s_ret_payload[(om*MOD_PORTS+port)*RET_OC_W+:RET_OC_W] = '0;
             s_ret_payload[(om*MOD_PORTS+port)*RET_OC_W+RET_OC_MC_BIT] = item.mc;
@@ -432,6 +469,38 @@ module tb_flo_cm #(
       end
     end
   endtask
+
+  // the output module holds a location's cells from arrival to return
+  task automatic drive_loc_empty();
+    for (int om = 0; om < MODULES; om++)
+      for (int port = 0; port < MOD_PORTS; port++)
+        for (int cls = 0; cls < CLASSES; cls++)
+          om_loc_empty[(om*MOD_PORTS+port)*CLASSES+cls] =
+        om_count[om][port][cls][0] == 0 && om_count[om][port][cls][1] == 0;
+  endtask
+
+  function automatic cell_t unicast_cell(int src_im, int dest, int cls, bit tracked);
+    cell_t fabric_cell = make_cell(src_im, 1'b0);
+    fabric_cell.mc = 1'b0;
+    fabric_cell.dest = dest;
+    fabric_cell.cls = cls;
+    fabric_cell.tracked = tracked;
+    return fabric_cell;
+  endfunction
+
+  // one tracked class-0 cell into each output module, from a source of its
+  // own, to a port other than the one under test
+  int probe_turn = 0;
+  task automatic class0_probe(int skip_port, int skip_om = -1);
+    for (int om = 0; om < MODULES; om++) begin
+      int dest = om * MOD_PORTS + (om + probe_turn) % MOD_PORTS;
+      if (dest == skip_port) dest = om * MOD_PORTS + (om + probe_turn + 1) % MOD_PORTS;
+      if (om != skip_om && dest != skip_port)
+        pending[om].push_back(unicast_cell(om, dest, 0, 1'b1));
+    end
+    probe_turn++;
+  endtask
+
 
   // outputs are sampled at the falling edge, before the inputs are driven
   task automatic sample_outputs();
@@ -508,6 +577,150 @@ module tb_flo_cm #(
     sample_outputs();
     drive_inputs();
     drive_returns();
+    drive_loc_empty();
+  endtask
+
+  // pending OM locations of output 0 seen since the last call
+  logic [MOD_PORTS*CLASSES-1:0] pending_seen;
+  logic [MODULES-1:0] om_repairing;
+  for (genvar om = 0; om < MODULES; om++) begin : g_repairing
+    assign om_repairing[om] = dut.g_out[om].u_sched.pending_reg != '0;
+  end
+  task automatic watch_repair();
+    step();
+    pending_seen |= dut.g_out[0].u_sched.pending_reg;
+    if (om_repairing[MODULES-1:1] != '0) fail("repair of an output not named by a loss");
+  endtask
+
+  // An idle return lane with an uncorrectable error names its port right
+  // after a cell of that port was picked, at each offset from the pick. The
+  // cell is still on the link, and the settling window must wait for it and
+  // for its return, or the count would be cleared under it and then go below
+  // zero.
+  task automatic repair_in_flight();
+    int cls = CLASSES - 1;
+    int waited;
+    for (int offset = 0; offset < 8; offset++) begin
+      repeat (40) step();
+      pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
+      waited = 0;
+      while (!(dut.g_out[0].u_sched.pick_vld && dut.g_out[0].u_sched.pick_slot == 0) && waited < 200)
+      begin
+        step();
+        waited++;
+      end
+      repeat (offset) step();
+      lane_error[0] = 1'b1;
+      repeat (200) step();
+      if (copies_due != 0) fail($sformatf("loss %0d cycles after a pick: copies held", offset));
+      if (dut.g_out[0].u_sched.pending_reg != '0)
+        fail($sformatf("loss %0d cycles after a pick: location not repaired", offset));
+    end
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("loss after a pick: output 0 counts not zero");
+  endtask
+
+  // At OM_LOC_CAP 0 a lost return leaves a location at its reserved cell for
+  // good. The CM repairs the port that the lost lane names, at once and in
+  // service, and class 0 elsewhere keeps its latency meanwhile.
+  task automatic repair_cap_zero();
+    int cls = CLASSES - 1;
+    int begun;
+    om_loc_cap = '0;
+    repeat (20) step();
+    lose[0][0][cls] = 1'b1;
+    in_repair = 1'b1;
+    repair_latency = 0;
+    pending_seen = '0;
+    for (int index = 0; index < 4; index++) pending[0].push_back(unicast_cell(0, 0, cls, 1'b0));
+    begun = cycle;
+    // probes far enough apart for a location that holds one cell in its OM
+    while ((copies_due != 0 || lost != 1 || !repaired) && cycle < begun + 600) begin
+      watch_repair();
+      if (cycle - begun < 160 && (cycle - begun) % 32 == 0) class0_probe(0);
+    end
+    in_repair = 1'b0;
+    $display("RESULT cm_repair cap0 delivered=%0d class0_latency_max=%0d limit=%0d", cycle - begun,
+             repair_latency, TRACK_LIMIT);
+    if (lost != 1) fail($sformatf("cap 0: %0d returns lost, want 1", lost));
+    if (copies_due != 0) fail($sformatf("cap 0: %0d copies held after the repair", copies_due));
+    if (pending_seen != {{(MOD_PORTS - 1) * CLASSES{1'b0}}, {CLASSES{1'b1}}}) begin
+      fail($sformatf("cap 0: locations %h repaired, want the classes of port 0", pending_seen));
+    end
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("cap 0: output 0 counts not zero after the repair");
+    om_loc_cap = CAP_W'(OM_LOC_CAP_RESET);
+    repeat (20) step();
+  endtask
+
+  // A paused pair fills its class share of the OM bank. A lost return of
+  // another port is repaired while the pause lasts. A lost drop notice names
+  // every port of the output, and then only the paused location waits for
+  // the end of the pause.
+  task automatic repair_paused_pair();
+    int cls = CLASSES - 1;
+    int begun;
+    int held;
+    hold[0][1][cls] = 1'b1;
+    for (int index = 0; index < OM_LOC_CAP_RESET + 4; index++)
+      pending[0].push_back(unicast_cell(0, 1, cls, 1'b0));
+    repeat (200) step();
+    held = copies_due;
+    in_repair = 1'b1;
+    repair_latency = 0;
+
+    // lost return of port 0
+    lose[0][0][cls] = 1'b1;
+    for (int index = 0; index < 4; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    begun = cycle;
+    repeat (300) begin
+      watch_repair();
+      if ((cycle - begun) % 16 == 0) class0_probe(0);
+    end
+    if (lost != 2) fail($sformatf("paused pair: %0d returns lost, want 2", lost));
+    if (!repaired || copies_due != held) begin
+      fail($sformatf(
+           "paused pair: lost return not repaired, %0d copies held, want %0d", copies_due, held));
+    end
+
+    // lost drop notice of a cell to port 0
+    lose_notice[0] = 1'b1;
+    pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    repeat (100) begin
+      watch_repair();
+      if ((cycle - begun) % 16 == 0) class0_probe(-1, 0);
+    end
+    for (int index = 0; index < 3; index++) pending[1].push_back(unicast_cell(1, 0, cls, 1'b0));
+    repeat (200) begin
+      watch_repair();
+      if ((cycle - begun) % 16 == 0) class0_probe(-1, 0);
+    end
+    if (lost != 3) fail($sformatf("paused pair: %0d losses, want 3", lost));
+    if (repaired) fail("paused pair: repair done while the pause lasts");
+    if (dut.g_out[0].u_sched.pending_reg != 1 << (1 * CLASSES + cls)) begin
+      fail($sformatf(
+           "paused pair: locations %h under repair, want only the paused one",
+           dut.g_out[0].u_sched.pending_reg
+           ));
+    end
+    if (copies_due != held) begin
+      fail($sformatf("paused pair: %0d copies held, want %0d", copies_due, held));
+    end
+    in_repair = 1'b0;
+    $display("RESULT cm_repair paused_pair class0_latency_max=%0d limit=%0d", repair_latency,
+             TRACK_LIMIT);
+    hold[0][1][cls] = 1'b0;
+    begun = cycle;
+    while (!repaired && cycle < begun + 400) step();
+    $display("RESULT cm_repair paused_pair repaired_after_pause=%0d", cycle - begun);
+    if (!repaired) fail("paused pair: repair not done after the pause");
+    while (copies_due != 0 && cycle < begun + 2000) step();
+    if (copies_due != 0) fail($sformatf("paused pair: %0d copies left", copies_due));
+    repeat (100) step();
+    if (dut.g_out[0].u_sched.uc_count_reg != '0 || dut.g_out[0].u_sched.pool_used_reg != '0)
+      fail("paused pair: output 0 counts not zero after the repair");
   endtask
 
   initial begin
@@ -518,6 +731,8 @@ module tb_flo_cm #(
     s_link_ctl = '0;
     s_ret_vld = '0;
     s_ret_payload = '0;
+    om_loc_empty = '1;
+    lost_ports = '0;
     om_loc_cap = CAP_W'(OM_LOC_CAP_RESET);
     for (int cls = 0; cls < CLASSES; cls++) om_class_cap[cls*CAP_W+:CAP_W] = CAP_W'(OM_CLASS_SHARE);
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
@@ -548,6 +763,7 @@ module tb_flo_cm #(
       end
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
       if (cycle > TIMEOUT) begin
         fail($sformatf("timeout with %0d copies outstanding", copies_due));
         break;
@@ -606,6 +822,10 @@ module tb_flo_cm #(
     end
     if (seen_fatal != 1) fail($sformatf("drop notices %0d, want 1", seen_fatal));
 
+    repair_in_flight();
+    repair_cap_zero();
+    repair_paused_pair();
+
     if (seen_sbe != want_sbe) fail($sformatf("single errors %0d, want %0d", seen_sbe, want_sbe));
     if (seen_dbe != want_dbe) fail($sformatf("double errors %0d, want %0d", seen_dbe, want_dbe));
     if (seen_ctl_sbe != want_ctl_sbe) begin
@@ -619,6 +839,7 @@ module tb_flo_cm #(
       if (read_cycle) offer_traffic(1'b0);
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
     end
     rst = 1'b1;
     s_link_vld = '0;
@@ -632,6 +853,7 @@ module tb_flo_cm #(
       if (read_cycle && index < CELLS / 4) offer_traffic(1'b0);
       drive_inputs();
       drive_returns();
+      drive_loc_empty();
       if (index > TIMEOUT) begin
         fail($sformatf("timeout after reset with %0d copies outstanding", copies_due));
         break;

@@ -23,10 +23,10 @@ module tb_flo_fence;
   logic auto_fence = 1'b0;
   logic [CENTERS-1:0] cm_fatal = '0;
   logic [CENTERS-1:0] cm_lost = '0;
+  logic [CENTERS-1:0] im_lost = '0;
   logic [CENTERS-1:0] cm_empty = '0;
-  logic [CENTERS-1:0] om_empty = '0;
+  logic [CENTERS-1:0] cm_repaired;
   wire [CENTERS-1:0] resync_im;
-  wire [CENTERS-1:0] resync_cm;
   wire [CENTERS-1:0] repair;
   wire [CENTERS-1:0] cm_enable;
   wire [CENTERS-1:0] fence_status;
@@ -46,11 +46,11 @@ module tb_flo_fence;
       .auto_fence  (auto_fence),
       .cm_fatal    (cm_fatal),
       .cm_lost     (cm_lost),
+      .im_lost     (im_lost),
       .cm_empty    (cm_empty),
-      .om_empty    (om_empty),
+      .cm_repaired (cm_repaired),
       .cm_enable   (cm_enable),
       .resync_im   (resync_im),
-      .resync_cm   (resync_cm),
       .repair      (repair),
       .fence_status(fence_status),
       .draining    (draining),
@@ -58,6 +58,28 @@ module tb_flo_fence;
   );
 
   always #5 clk = ~clk;
+
+  // center module model: the OM locations that a loss names are repaired
+  // LOC_CYCLES after it, or later while loc_held keeps one of them waiting
+  localparam int LOC_CYCLES = 20;
+  logic [CENTERS-1:0] loc_held = '0;
+  int loc_wait[CENTERS];
+
+  always_ff @(posedge clk) begin
+    for (int center = 0; center < CENTERS; center++) begin
+      if (rst) begin
+        cm_repaired[center] <= 1'b1;
+        loc_wait[center] <= 0;
+      end else if (cm_lost[center]) begin
+        cm_repaired[center] <= 1'b0;
+        loc_wait[center] <= LOC_CYCLES;
+      end else if (loc_wait[center] != 0) begin
+        loc_wait[center] <= loc_wait[center] - 1;
+      end else if (!loc_held[center]) begin
+        cm_repaired[center] <= 1'b1;
+      end
+    end
+  end
 
   // the request register as the register block keeps it: software writes,
   // and hardware sets win
@@ -76,7 +98,7 @@ module tb_flo_fence;
   int spared = 0;
   int refused = 0;
   int cleared_im = 0;
-  int cleared_cm = 0;
+  int losses = 0;
   int seed;
 
   always_ff @(posedge clk) begin
@@ -182,35 +204,71 @@ module tb_flo_fence;
     if (fence_req != ~CENTERS'(2)) fail($sformatf("fence_req %b after a full sweep", fence_req));
     software('0);
 
-    // a lost return: the IMs' counts are cleared once the module is empty, then its own counts
-    // once the output modules are, and a 0 written meanwhile takes effect afterwards
+    // a lost return: the OM locations are repaired first, even with the
+    // module already empty, then the IMs' counts are cleared, and a 0
+    // written meanwhile takes effect afterwards
     auto_fence = 0;
-    cm_empty = '0;
-    om_empty = '0;
+    cm_empty = '1;
+    loc_held = CENTERS'(1);
     cm_lost = CENTERS'(1);
+    im_lost = CENTERS'(1);
     cycle();
     cm_lost = '0;
+    im_lost = '0;
     if (repair != CENTERS'(1)) fail("lost return not marked for repair");
-    software(CENTERS'(1));
-    repeat (GUARD + 4) cycle();
-    if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended before the module was empty");
+    if (cm_enable != '1) fail("module left service without a request");
+    soft_write = CENTERS'(1);
+    soft_write_vld = 1;
+    @(posedge clk);
+    #1;
+    soft_write_vld = 0;
+    repeat (GUARD + 40) begin
+      if (resync_im[0]) cleared_im++;
+      cycle();
+    end
+    if (cleared_im != 0) fail("IM counts cleared before the OM locations were repaired");
+    if (draining != CENTERS'(1) || fence_status != '0) fail("repair ended early");
     software('0);
     repeat (3) cycle();
     if (draining != CENTERS'(1) || cm_enable[0]) fail("repair cut short by a 0 request");
-    cm_empty = '1;
-    repeat (40) begin
+
+    // another loss names more locations
+    cm_lost = CENTERS'(1);
+    cycle();
+    cm_lost = '0;
+    repeat (5) cycle();
+    loc_held = '0;
+    repeat (LOC_CYCLES + GUARD + 20) begin
       if (resync_im[0]) cleared_im++;
-      if (resync_cm[0]) cleared_cm++;
       cycle();
     end
-    if (cleared_im != 1 || cleared_cm != 0) fail($sformatf("IM clears %0d, CM clears %0d before the OMs were empty", cleared_im, cleared_cm));
-    om_empty = '1;
-    repeat (40) begin
-      if (resync_cm[0]) cleared_cm++;
-      cycle();
-    end
-    if (cleared_cm != 1 || repair != '0) fail("CM counts not cleared once");
+    if (cleared_im != 1 || repair != '0) fail($sformatf("IM counts cleared %0d times", cleared_im));
     if (cm_enable != '1 || draining != '0) fail("module not back in service after the repair");
+
+    // a loss while the IMs' counts wait for the module to empty sends it back
+    // to wait for the OM locations
+    cm_empty = '0;
+    software(CENTERS'(4));
+    cm_lost = CENTERS'(4);
+    cycle();
+    cm_lost = '0;
+    repeat (LOC_CYCLES + 5) cycle();
+    cm_lost = CENTERS'(4);
+    cycle();
+    cm_lost = '0;
+    if (cm_repaired[2]) fail("locations not under repair after a loss during the drain");
+    cm_empty   = '1;
+    cleared_im = 0;
+    repeat (LOC_CYCLES + GUARD + 20) begin
+      if (resync_im[2]) begin
+        cleared_im++;
+        if (loc_wait[2] != 0 || !cm_repaired[2]) fail("IM counts cleared before the restart ended");
+      end
+      cycle();
+    end
+    if (cleared_im != 1 || fence_status != CENTERS'(4)) fail("repair after a restart not done");
+    software('0);
+    cycle();
 
     // a lost return on a module being drained, whose IM counts never reach zero
     cm_idle = '0;
@@ -219,10 +277,24 @@ module tb_flo_fence;
     cm_lost = CENTERS'(2);
     cycle();
     cm_lost = '0;
-    repeat (GUARD + 40) cycle();
-    if (fence_status != CENTERS'(2) || repair != '0) fail("drain did not complete through the repair");
+    repeat (LOC_CYCLES + GUARD + 40) cycle();
+    if (fence_status != CENTERS'(2) || repair != '0)
+      fail("drain did not complete through the repair");
     software('0);
     cm_idle = '1;
+    cycle();
+
+    // a loss on the way from an OM leaves the IMs' counts exact, so their hold
+    // and move rules keep treating the module as usual
+    cm_lost = CENTERS'(8);
+    cycle();
+    cm_lost = '0;
+    repeat (LOC_CYCLES + 5) cycle();
+    if (repair != '0 || cm_enable != '1) fail("an OM-side loss marked the IMs' counts for repair");
+    software(CENTERS'(8));
+    repeat (LOC_CYCLES + GUARD + 40) cycle();
+    if (fence_status != CENTERS'(8) || repair != '0) fail("fence after an OM-side loss not done");
+    software('0);
     cycle();
 
     // random errors, requests and idle reports
@@ -242,6 +314,15 @@ module tb_flo_fence;
           cm_idle[bit_index] = $urandom_range(0, 3) != 0;
         end
       end
+      if ($urandom_range(0, 63) == 0) begin
+        automatic int center = $urandom_range(0, CENTERS - 1);
+        cm_lost[center] = 1'b1;
+        im_lost[center] = $urandom_range(0, 1);
+      end
+      if ($urandom_range(0, 15) == 0) cm_empty[$urandom_range(0, CENTERS-1)] ^= 1'b1;
+      if ($urandom_range(0, 15) == 0) loc_held[$urandom_range(0, CENTERS-1)] ^= 1'b1;
+      if (cm_lost != '0) losses++;
+      if (resync_im != '0) cleared_im++;
       if (step == RANDOM_CYCLES / 2) begin
         rst = 1;
         cycle();
@@ -251,13 +332,15 @@ module tb_flo_fence;
       #1;
       soft_write_vld = 0;
       cm_fatal = '0;
+      cm_lost = '0;
+      im_lost = '0;
     end
     repeat (3) cycle();
 
     $display(
-        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d errors",
-        autos, spared, refused, errors);
-    if (autos == 0 || spared == 0 || refused == 0) fail("a case did not run");
+        "fence: %0d automatic requests, %0d with a module spared, %0d on requested modules, %0d losses, %0d IM clears, %0d errors",
+        autos, spared, refused, losses, cleared_im, errors);
+    if (autos == 0 || spared == 0 || refused == 0 || cleared_im < 3) fail("a case did not run");
     if (errors != 0) $fatal(1, "FAIL tb_flo_fence");
     $display("PASS tb_flo_fence");
     $finish;
