@@ -771,3 +771,234 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - None needed. The CM is out of service until the fence ends.
      - the fence and containment lines above, with the same result lines
+
+Center-module choice, class-0 correction and per-location repair
+----------------------------------------------------------------
+
+Four later rules were reviewed in the same way. They choose center modules
+from link backlog levels and move pinned queues, make the dispatcher's
+correction exact per resource with a class-0 urgent count per bank, hold the
+summed CM cap within a slot, and repair each OM location of a CM on its own
+after a lost return. The H rows were found on the rules before design, and the
+J rows on the manuals during design. A J row whose fix reads Open is not in
+the manuals.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - Flows from IM 1 and IM 2 to two ports of OM 1, both at 0.95 and both
+       pinned to CM 1, take turns on its link. Each location sits at its cap
+       and is refused for only a slot or two between grants, so a move that
+       waits for T refused slots in a row never starts, and both flows stay
+       at 0.500 of line rate.
+     - serious
+     - The move count runs while the queue's CM reports a level of one loop
+       or more toward its OM and class and another in-service CM with credit
+       reports a lower one, and restarts only when that clears. T differs
+       between IMs by more than the length of a move, or is drawn again for
+       each move.
+     - top-level test ``om_fan_in`` and the permutation lines (a shift by
+       one OM and a random permutation, C(4,4,4) and C(8,8,8))
+   * - H2
+     - A class-1 flow shares CM 1's link with a class-0 flow at 0.95. A
+       class-1 level that counts only class-1 cells reads lowest on CM 1 once
+       the class-1 flow has left, and the tie-break on the queue's last link
+       puts it back there.
+     - serious
+     - The level of class p counts the waiting cells of class p and of every
+       class above it, and a queue placed after a move never returns to the
+       CM it left in that move.
+     - ``om_fan_in.c222``
+   * - H3
+     - A queue to a paused port, refused at its cap, starts a move that cannot
+       end before the pause does, and the one move allowed per (IM, OM, class)
+       blocks a flow of the same row that needs to move.
+     - serious
+     - The level counts only cells that wait for the link with OM credit, so
+       parked cells never start a move, and a move not finished within a
+       bound is given up.
+     - ``pause_parked.three``, ``pause_in_turn`` and the hard placement of
+       ``pause_flows``
+   * - H4
+     - A repair that stops every pick of the CM until every OM reports its
+       banks of that CM empty holds every queue with cells in the CM, class 0
+       included, behind any pause. One that waits for the CM to empty never
+       ends at ``OM_LOC_CAP`` 0 or with the location's class share held,
+       because the location whose count is one too high never sends its last
+       cell.
+     - serious
+     - Each OM location of the CM is repaired on its own. Its picks stop, its
+       count is cleared once the OM has held none of its cells for the
+       window, and its picks resume, so only a paused pair's location waits
+       for its pause.
+     - ``repair_loc_cap0`` and ``repair_paused_pool``, with the class-0
+       latency of the CM's other queues during the repair
+   * - H5
+     - Eight queues of one paused location on CMs 0 to 7, at a summed count
+       of 8, are all granted in one slot and reach 16, two pool cells in
+       every bank of the row. A line-rate flow beside them gets 8 credits for
+       a 9-slot loop on every CM, and no move helps.
+     - serious
+     - The cap holds exactly. A location within n - 1 of its cap gets at most
+       one grant per slot, decided a stage ahead, which costs a location
+       nothing in steady state.
+     - ``summed_cap_row`` at C(4,4,4) and C(8,8,8) with the flow beside at
+       line rate, and ``a_summed_cap`` in every line
+   * - J1
+     - At C(8,8,8) the summed cap of 9 is below 2n, so a unicast location is
+       near it in nearly every slot, and one bank, its owner, offers it. Input
+       0 sends class 1 at line rate to port 20 and some class 2 to port 9,
+       input 1 sends class 2 at 0.5 to port 9. Bank 0 owns the class-2
+       location of port 9, loses its bank to its own class-1 queue in every
+       slot and keeps the location, so input 1's flow gets about one cell per
+       loop while port 9 is idle.
+     - serious
+     - Open. The owner rule has since left the design manual, which again
+       lets the summed count pass the cap, so H5 is open in the design. If the
+       rule returns, the owner keeps the location only while its queue is held
+       or has no credit for it, and passes it after any other slot in which
+       its offer was not granted, as the fix of F1 did.
+     - proposed dispatcher unit case of this traffic in ``im_disp.location``,
+       beside ``location_turns`` and ``location_turns_second_flow``
+   * - J2
+     - A pinned class-0 queue counted as eligible with credit in its CM even
+       while that CM drained. With its pair paused, the queue sits with two
+       cells below its cap on a CM that is then fenced or repaired. The
+       bank's class-0 turn rests on it, its urgent claim cannot be granted,
+       and every other class-0 queue of the bank waits for the pause.
+     - serious
+     - A pinned queue is eligible only while its CM is in service and the
+       queue is not held.
+     - proposed unit case with the parked class-0 queue on a CM fenced
+       afterwards, and a fence test with a paused class-0 pair beside class-0
+       flows of the same input
+   * - J3
+     - The class-0 bound of the interface counts only the other class-0
+       queues of the queue's own input, and the proof and the pipeline model
+       leave out the summed cap. Under the owner rule of J1, bank 1's only
+       class-0 queue, of a location that bank 0 owns, becomes bank 1's urgent
+       turn and is never offered until bank 0's own urgency reaches its queue
+       of that location, well past the bound of 68 slots.
+     - serious
+     - Open, with J1. An owner passes a class-0 location as soon as another
+       bank's queue of it is that bank's turn.
+     - ``make model`` with a second bank holding a queue of the watched
+       location and a one-cell cap
+   * - J4
+     - A retry grant of an urgent bank's turn queue moves the turn pointer in
+       stage D, after the next slot's stage A, so the same backlogged queue
+       can be the turn and be granted twice before the next queue of its bank.
+     - minor
+     - None needed for the bound in slots, whose four spare slots per turn
+       cover it. The sentence that a queue is the turn after at most one grant
+       of each other queue should allow two after a retry.
+     - ``im_disp.model`` with a retry in the trace
+   * - J5
+     - The design manual started the repair "once the CM drains", the
+       interface "as soon as k is draining". Read as drained, that is the old
+       order, which never ends at ``OM_LOC_CAP`` 0.
+     - minor
+     - The repair now starts with the loss, in service or not.
+     - ``repair_loc_cap0`` with the loss on a module in service
+   * - J6
+     - A lost OM-to-CM lane can only concern one port (a return lane) or one
+       OM (a drop notice lane), yet every location of the CM stopped, and
+       nothing was repaired before a fence, so at ``OM_LOC_CAP`` 0 with
+       ``AUTO_FENCE`` clear, or on the last module in service, the location
+       never got another cell. With a paused pair in the CM, the CM is still
+       out of service for the whole pause, although the IMs' counts are
+       exact.
+     - minor
+     - Only the named locations are repaired, from the loss on and in service
+       too. The fence and the IMs' clear stay for every loss, and the
+       interface specification states their cost under a pause.
+     - ``repair_loc_cap0`` with ``AUTO_FENCE`` clear, and a lost OM-to-CM
+       return on a CM holding a paused pair's cells during ``pause_flows``
+   * - J7
+     - After an OM-to-CM loss with ``AUTO_FENCE`` clear and no fence written,
+       the CM stays under repair for good, so the hold rule ignores its queues
+       and none is moved. Two flows sharing its link stay at 0.500 of line
+       rate, although the IMs' counts were never wrong. The interface also
+       says ``DRAINING`` stays 1 during every repair, which is false in
+       service.
+     - minor
+     - Open. End the repair of a loss that names only OM locations once they
+       are repaired, and state ``DRAINING`` as 1 once k is draining.
+     - proposed ``om_fan_in`` with one OM-to-CM return of the shared CM lost
+       and ``AUTO_FENCE`` clear
+   * - J8
+     - In a permutation at m = n each IM's flows use all its links, and a
+       moved queue may not return to the CM it left, so it always lands on a
+       link that another bank of its IM uses. At C(4,4,4), IM 0's flow to OM 1
+       leaves CM 0 for the only idle CM toward OM 1, whose IM link carries IM
+       0's flow to OM 2. Both run at 0.5, the levels stay low and both
+       locations have credit, so neither a move nor a hold follows.
+     - serious
+     - Open. Hold the resident queue of an IM link that two banks' backlogged
+       queues share while another link of the IM idles, the hold of R3, and
+       place it by the IM's own load among CMs below ``LEVEL_HIGH``, so that
+       it takes the idle link.
+     - permutation lines at m = n with every flow gated, and a proposed
+       directed case of this placement
+   * - J9
+     - At C(2,2,2) a class-1 flow beside a class-0 flow at 0.95 cannot drain,
+       so its moves are given up, and because its count restarts only when no
+       queue is in the move condition it is held nearly all the time. When
+       the class-0 flow moves to CM 0, the held class-1 queue drains and,
+       barred from CM 1, follows it. The pair swaps CMs about every 140 slots
+       and the class-1 flow runs at about 0.1 of line rate.
+     - serious
+     - Open. Start a move only for a queue granted within the last loop
+       (10 slots), and restart the count when a move starts.
+     - ``om_fan_in.c222`` with both flows gated
+   * - J10
+     - The move condition does not ask that the queue itself waits for the
+       link. A parked queue on a CM whose link two other flows share enters
+       it, takes its IM's (OM, class) place, cannot drain, is given up after
+       64 slots and is due again at once, and its credit hold takes the place
+       after every release. A flow of the same IM that needs to move waits 64
+       slots for each round the parked queue wins, and at worst for the other
+       IM's longer wait.
+     - serious
+     - Open. The condition of J9 (a grant within the last loop), and a hold
+       takes a free place only when no queue in the move condition waits for
+       it.
+     - ``pause_parked.three``, ``pause_in_turn``, the hard placement of
+       ``pause_flows``, and a proposed directed case with the moving flow's
+       rate
+   * - J11
+     - The waits differ by 72 slots between IMs, but a count need not start
+       when the sharing does. A queue placed by load onto a shared link, or a
+       (bank, class) count already running for another queue, lets two IMs
+       start their moves in one slot and meet again on the same idle CM.
+     - minor
+     - Open. Draw the wait again for each move, or count per queue.
+     - proposed ``om_fan_in`` with the second flow placed 72 slots after the
+       sharing began
+   * - J12
+     - A level lane with an uncorrectable error is not counted, and a lane
+       stuck at zero is a valid codeword of every level ``LEVEL_IDLE``. With
+       IM 3's copy of CM 5's lane stuck, every queue that IM 3 releases goes
+       to CM 5 and none there ever moves.
+     - minor
+     - Open. Invert the lane's check bits so that zero is no codeword, and
+       count uncorrectable level lanes per CM.
+     - proposed level lane forced to zero for a whole run, beside the
+       unreadable-lane lines
+   * - J13
+     - Multicast queues never move, so two line-rate multicast flows of
+       different IMs that share a CM's link to a common OM stay at 0.5 each,
+       against the line rate for one port's multicast that the interface
+       specification states.
+     - minor
+     - Open. State it among what a user can expect, or move a multicast queue
+       on the highest level of its OM set.
+     - proposed ``multicast_rate`` with a second IM's multicast to an
+       overlapping group
