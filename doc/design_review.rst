@@ -929,8 +929,9 @@ the manuals.
        says ``DRAINING`` stays 1 during every repair, which is false in
        service.
      - minor
-     - Open. End the repair of a loss that names only OM locations once they
-       are repaired, and state ``DRAINING`` as 1 once k is draining.
+     - Only a lost CM-to-IM return, not yet cleared, exempts the queues
+       pinned to the CM from the hold and move rules, and ``DRAINING`` is 1
+       from the cycle the CM starts draining.
      - proposed ``om_fan_in`` with one OM-to-CM return of the shared CM lost
        and ``AUTO_FENCE`` clear
    * - J8
@@ -985,8 +986,9 @@ the manuals.
    * - J12
      - A level lane with an uncorrectable error is not counted, and a lane
        stuck at zero is a valid codeword of every level ``LEVEL_IDLE``. With
-       IM 3's copy of CM 5's lane stuck, every queue that IM 3 releases goes
-       to CM 5 and none there ever moves.
+       IM 3's copy of CM 5's lane stuck, a queue that IM 3 releases goes to
+       CM 5 unless another CM also reads idle, and none there ever moves, so
+       IM 3's moved flows collect on CM 5's links.
      - minor
      - Open. Invert the lane's check bits so that zero is no codeword, and
        count uncorrectable level lanes per CM.
@@ -1002,3 +1004,29 @@ the manuals.
        on the highest level of its OM set.
      - proposed ``multicast_rate`` with a second IM's multicast to an
        overlapping group
+   * - J14
+     - Wherever a higher-class flow near line rate goes, the lower classes on
+       its link to its OM fill their locations and raise the last-class
+       level. With class 0 at 0.95 from IM 0 to a port of OM 1 and class 1
+       at about 0.3 on every CM's link to OM 1, the class-0 flow moves about
+       every 100 slots and is held for 7 of them, 0.93 of line rate at most,
+       and no class-1 cell gains.
+     - minor
+     - Open. Back off a queue's wait after each of its moves, or start a move
+       on the last-class level only toward a CM whose last-class level is
+       idle.
+     - proposed directed line of this traffic with the flow's rate and the
+       moves per 1,000 slots
+   * - J15
+     - The correction is exact for class-0 unicast candidates only, and a
+       multicast candidate beside a stage-D grant that writes one of its banks
+       still needs credit for two cells. At C(4,4,4) with the class-0 cap at
+       0, a class-0 multicast cell of bank 0 for a port of OM 1, beside
+       class-3 backlogs of all four banks for OM 1 pinned one to each link,
+       is dropped on whatever link it is given in every slot, and multicast
+       has no class-0 urgent claim to end the wait.
+     - serious
+     - Open. Apply the exact rule to class-0 multicast candidates, bank by
+       bank of the OM set.
+     - proposed ``model_hits`` with the class-0 cell multicast, in
+       ``im_disp.model``
