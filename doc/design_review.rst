@@ -956,9 +956,12 @@ the manuals.
        barred from CM 1, follows it. The pair swaps CMs about every 140 slots
        and the class-1 flow runs at about 0.1 of line rate.
      - serious
-     - Open. Start a move only for a queue granted within the last loop
-       (10 slots), and restart the count when a move starts.
-     - ``om_fan_in.c222`` with both flows gated
+     - Partly taken. The count restarts when a move starts, and a queue
+       counts toward a move only if its bank was granted its class within 10
+       slots. Another class-1 flow of the same input keeps that true for the
+       starved queue, so the grant condition should be kept per queue.
+     - ``om_fan_in.c222`` with both flows gated, also with a third flow of
+       the same input and class
    * - J10
      - The move condition does not ask that the queue itself waits for the
        link. A parked queue on a CM whose link two other flows share enters
@@ -968,9 +971,10 @@ the manuals.
        slots for each round the parked queue wins, and at worst for the other
        IM's longer wait.
      - serious
-     - Open. The condition of J9 (a grant within the last loop), and a hold
-       takes a free place only when no queue in the move condition waits for
-       it.
+     - Partly taken with J9. The grant condition per bank and class still
+       admits a parked queue whose input sends other traffic of its class, so
+       it should be kept per queue, and a hold should take a free place only
+       when no queue in the move condition waits for it.
      - ``pause_parked.three``, ``pause_in_turn``, the hard placement of
        ``pause_flows``, and a proposed directed case with the moving flow's
        rate
