@@ -956,10 +956,11 @@ the manuals.
        barred from CM 1, follows it. The pair swaps CMs about every 140 slots
        and the class-1 flow runs at about 0.1 of line rate.
      - serious
-     - Partly taken. The count restarts when a move starts, and a queue
-       counts toward a move only if its bank was granted its class within 10
-       slots. Another class-1 flow of the same input keeps that true for the
-       starved queue, so the grant condition should be kept per queue.
+     - Open. A queue should start a move only if it was itself granted within
+       the last loop (10 slots), and the count should restart when a move
+       starts. The same condition kept per bank and class was built and taken
+       back, and it would not have held, because another class-1 flow of the
+       same input keeps it true for the starved queue.
      - ``om_fan_in.c222`` with both flows gated, also with a third flow of
        the same input and class
    * - J10
@@ -971,10 +972,8 @@ the manuals.
        slots for each round the parked queue wins, and at worst for the other
        IM's longer wait.
      - serious
-     - Partly taken with J9. The grant condition per bank and class still
-       admits a parked queue whose input sends other traffic of its class, so
-       it should be kept per queue, and a hold should take a free place only
-       when no queue in the move condition waits for it.
+     - Open. The per-queue grant condition of J9, and a hold takes a free
+       place only when no queue in the move condition waits for it.
      - ``pause_parked.three``, ``pause_in_turn``, the hard placement of
        ``pause_flows``, and a proposed directed case with the moving flow's
        rate
@@ -1004,8 +1003,8 @@ the manuals.
        against the line rate for one port's multicast that the interface
        specification states.
      - minor
-     - Open. State it among what a user can expect, or move a multicast queue
-       on the highest level of its OM set.
+     - The interface specification now states that two such flows share
+       those links at half rate each while both stay backlogged.
      - proposed ``multicast_rate`` with a second IM's multicast to an
        overlapping group
    * - J14
@@ -1034,3 +1033,16 @@ the manuals.
        bank of the OM set.
      - proposed ``model_hits`` with the class-0 cell multicast, in
        ``im_disp.model``
+   * - J16
+     - A queue released by a move or a hold is masked, before credit, to the
+       CMs with the lowest level, and waits for credit there. Parked cells are
+       not counted, so a CM whose bank of the IM's row is full of a parked
+       location's pool cells reads idle. When it is the only idle CM toward
+       that OM, a moving flow of the row gets one cell there on its reserved
+       cell, is held for lack of credit, goes back by load to a shared link,
+       and moves back again, at about half rate.
+     - minor
+     - Open. Take the lowest level among CMs with credit for the location,
+       and rank next by the class share left in the row's bank.
+     - proposed directed case in the ``pause_parked`` lines of a flow beside a
+       parked location whose CM is the only one with an idle link
