@@ -876,9 +876,9 @@ the manuals.
      - serious
      - A pinned queue is eligible only while its CM is in service and the
        queue is not held.
-     - proposed unit case with the parked class-0 queue on a CM fenced
-       afterwards, and a fence test with a paused class-0 pair beside class-0
-       flows of the same input
+     - dispatcher unit case of a class-0 queue parked on a CM out of
+       service, and a proposed fence test with a paused class-0 pair beside
+       class-0 flows of the same input
    * - J3
      - The class-0 bound of the interface counts only the other class-0
        queues of the queue's own input, and the proof and the pipeline model
