@@ -208,8 +208,8 @@ module flo_im_credit #(
       end
 
       // cells of this input module in or on their way to center module j
-      assign charge_copies = charge_vld[j] ? count_ones(charge_om[j*MODULES+:MODULES]) : 0;
-      assign return_copies = count_ones(ret_vld[j*MODULES+:MODULES]);
+      assign charge_copies = charge_vld[j] ? module_count(charge_om[j*MODULES+:MODULES]) : 0;
+      assign return_copies = module_count(ret_vld[j*MODULES+:MODULES]);
       assign load_fault[j] = (load_reg + charge_copies) < return_copies;
 
       always @(posedge clk) begin
@@ -306,12 +306,12 @@ module flo_im_credit #(
 
   function automatic class_plus;
     input [BANK_LOCS-1:0] bits;
-    input integer cls;
+    input integer class_index;
     integer i;
     begin
       class_plus = 1'b0;
       for (i = 0; i < BANK_LOCS; i = i + 1) begin
-        if (i % CLASSES == cls) class_plus = class_plus | bits[i];
+        if (i % CLASSES == class_index) class_plus = class_plus | bits[i];
       end
     end
   endfunction
@@ -337,12 +337,12 @@ module flo_im_credit #(
     end
   endfunction
 
-  function automatic [LOAD_W-1:0] count_ones;
+  function automatic [LOAD_W-1:0] module_count;
     input [MODULES-1:0] bits;
     integer i;
     begin
-      count_ones = {LOAD_W{1'b0}};
-      for (i = 0; i < MODULES; i = i + 1) count_ones = count_ones + bits[i];
+      module_count = {LOAD_W{1'b0}};
+      for (i = 0; i < MODULES; i = i + 1) module_count = module_count + bits[i];
     end
   endfunction
 

@@ -152,7 +152,7 @@ module flo_im_queue #(
       // Match the taken queue against each multicast queue. The low bits of
       // its number give the class only when the unicast queue count is a
       // multiple of 2**CLASS_W, which three classes break.
-      assign copies = (tq >= UC_BASE) ? count_ones(or_classes(take_heads)) : 1;
+      assign copies = (tq >= UC_BASE) ? module_count(or_classes(take_heads)) : 1;
 
       // status of this bank, gathered before it joins the others
       wire [QUEUES-1:0] nonempty;
@@ -260,12 +260,12 @@ module flo_im_queue #(
     end
   endfunction
 
-  function automatic [INFLIGHT_W-1:0] count_ones;
+  function automatic [INFLIGHT_W-1:0] module_count;
     input [MODULES-1:0] bits;
     integer i;
     begin
-      count_ones = {INFLIGHT_W{1'b0}};
-      for (i = 0; i < MODULES; i = i + 1) count_ones = count_ones + bits[i];
+      module_count = {INFLIGHT_W{1'b0}};
+      for (i = 0; i < MODULES; i = i + 1) module_count = module_count + bits[i];
     end
   endfunction
 
