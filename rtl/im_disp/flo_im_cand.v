@@ -23,12 +23,22 @@ module flo_im_cand #(
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred2_mc,
+    input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] empty_uc,
+    input  wire [                            CENTERS*MODULES-1:0] pool_two,
+    input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
+    input  wire [                                    CENTERS-1:0] claim_keep,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // class 0 is offered from its turn pointer, its pinned pointers are not read
     input  wire [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_ptr,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_ptr,
     output reg  [                            CLASSES*CENTERS-1:0] pin_vld_reg,
     output reg  [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_idx_reg,
     output reg  [                            CLASSES*CENTERS-1:0] pin_two_reg,
     output reg  [                            CLASSES*CENTERS-1:0] pin_cred2_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_empty_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_pool2_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] pin_share2_reg,
     output reg  [                    CLASSES*CENTERS*MODULES-1:0] pin_oms_reg,
     output reg  [                                    CLASSES-1:0] free_vld_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx_reg,
@@ -36,6 +46,9 @@ module flo_im_cand #(
     output reg  [                            CLASSES*CENTERS-1:0] free_req_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_least_reg,
     output reg  [                            CLASSES*CENTERS-1:0] free_cred2_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_empty_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_pool2_reg,
+    output reg  [                            CLASSES*CENTERS-1:0] free_share2_reg,
     output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
@@ -62,11 +75,15 @@ module flo_im_cand #(
       wire [SLICE*CENTERS-1:0] pin;
       wire [SLICE*CENTERS-1:0] cred1;
       wire [SLICE*CENTERS-1:0] cred2;
+      wire [SLICE*CENTERS-1:0] empty;
+      wire [SLICE*CENTERS-1:0] pool2;
+      wire [SLICE*CENTERS-1:0] share2;
       wire [SLICE*CENTERS-1:0] spread;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
       wire [SLICE-1:0] free_elig;
+      wire [SLICE-1:0] pin_elig;
 
       for (e = 0; e < SLICE; e = e + 1) begin : g_entry
         localparam integer Q = (e < PORTS) ? e * CLASSES + p : UC_QUEUES + p;
@@ -83,6 +100,9 @@ module flo_im_cand #(
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
             assign spread[e*CENTERS+j] = light[j*MODULES+e/MOD_PORTS];
+            assign empty[e*CENTERS+j] = empty_uc[(j*CLASSES+p)*PORTS+e];
+            assign pool2[e*CENTERS+j] = pool_two[j*MODULES+e/MOD_PORTS];
+            assign share2[e*CENTERS+j] = share_two[(j*MODULES+e/MOD_PORTS)*CLASSES+p];
           end
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
@@ -92,6 +112,10 @@ module flo_im_cand #(
             assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign spread[e*CENTERS+j] = 1'b1;
+            // the correction treats a multicast cell as needing pool everywhere
+            assign empty[e*CENTERS+j] = 1'b0;
+            assign pool2[e*CENTERS+j] = 1'b0;
+            assign share2[e*CENTERS+j] = 1'b0;
           end
         end
 
@@ -106,7 +130,13 @@ module flo_im_cand #(
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
         assign free_elig[e] = base[e] && free[e] && any_credit[e];
+        assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);
       end
+
+      // Class 0 offers one queue per bank, the first eligible one from its turn
+      // pointer, pinned or free. The pointer passes a queue only when it is
+      // granted, so a queue waits for at most one grant of each other one.
+      wire [SLICE-1:0] turn_req = (p == 0) ? (pin_elig | free_elig) : free_elig;
 
       // Room for the multicast cell after the head on each link, if the head
       // goes there in the slot before. A bank shared by both cells needs two.
@@ -127,24 +157,30 @@ module flo_im_cand #(
 
       // pinned queues, one pick per center module
       for (j = 0; j < CENTERS; j = j + 1) begin : g_pinned
-        wire [SLICE-1:0] elig;
         wire [SLICE-1:0] gnt;
         wire [SLICE_W-1:0] idx;
         wire any;
-        for (e = 0; e < SLICE; e = e + 1) begin : g_elig
-          // a queue marked by the hold rule is not offered to its old module again
-          assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
-              && cred1[e*CENTERS+j] && cm_enable[j];
+        if (p == 0) begin : g_turn
+          assign gnt = turn_gnt & ~free & column(pin, j);
+          assign idx = turn_idx;
+          assign any = |gnt;
+        end else begin : g_round
+          wire [SLICE-1:0] elig;
+          for (e = 0; e < SLICE; e = e + 1) begin : g_elig
+            // a queue marked by the hold rule is not offered to its old module again
+            assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
+                && cred1[e*CENTERS+j] && cm_enable[j];
+          end
+          flo_rr_pick #(
+              .WIDTH(SLICE)
+          ) u_pick (
+              .req    (elig),
+              .start  (pin_ptr[(p*CENTERS+j)*SLICE_W+:SLICE_W]),
+              .gnt    (gnt),
+              .gnt_idx(idx),
+              .any    (any)
+          );
         end
-        flo_rr_pick #(
-            .WIDTH(SLICE)
-        ) u_pick (
-            .req    (elig),
-            .start  (pin_ptr[(p*CENTERS+j)*SLICE_W+:SLICE_W]),
-            .gnt    (gnt),
-            .gnt_idx(idx),
-            .any    (any)
-        );
 
         always @(posedge clk) begin
           if (rst) begin
@@ -159,17 +195,29 @@ module flo_im_cand #(
             pin_idx_reg[(p*CENTERS+j)*SLICE_W+:SLICE_W] <= idx;
             pin_two_reg[p*CENTERS+j] <= |(gnt & two);
             pin_cred2_reg[p*CENTERS+j] <= |(gnt & column(cred2, j));
+            pin_empty_reg[p*CENTERS+j] <= |(gnt & column(empty, j));
+            pin_pool2_reg[p*CENTERS+j] <= |(gnt & column(pool2, j));
+            pin_share2_reg[p*CENTERS+j] <= |(gnt & column(share2, j));
             pin_oms_reg[(p*CENTERS+j)*MODULES+:MODULES] <= select_oms(gnt, oms);
           end
         end
       end
 
       // free queues, one pick per class, offered to every center module with room
-      wire [SLICE-1:0] free_gnt;
-      wire [SLICE_W-1:0] free_idx;
-      wire free_any;
+      wire [SLICE-1:0] turn_gnt;
+      wire [SLICE_W-1:0] turn_idx;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // a free pick is found from its one-hot grant
+      wire turn_any;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SLICE-1:0] free_gnt = turn_gnt & free;
+      wire [SLICE_W-1:0] free_idx = turn_idx;
+      wire free_any = |free_gnt;
       wire [CENTERS-1:0] free_req;
       wire [CENTERS-1:0] free_cred2;
+      wire [CENTERS-1:0] free_empty;
+      wire [CENTERS-1:0] free_pool2;
+      wire [CENTERS-1:0] free_share2;
       wire [CENTERS-1:0] free_pin;
       wire [CENTERS-1:0] free_other;
       wire [CENTERS-1:0] free_light;
@@ -178,16 +226,19 @@ module flo_im_cand #(
       flo_rr_pick #(
           .WIDTH(SLICE)
       ) u_free (
-          .req    (free_elig),
+          .req    (turn_req),
           .start  (free_ptr[p*SLICE_W+:SLICE_W]),
-          .gnt    (free_gnt),
-          .gnt_idx(free_idx),
-          .any    (free_any)
+          .gnt    (turn_gnt),
+          .gnt_idx(turn_idx),
+          .any    (turn_any)
       );
 
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free
         assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
+        assign free_empty[j] = |(free_gnt & column(empty, j));
+        assign free_pool2[j] = |(free_gnt & column(pool2, j));
+        assign free_share2[j] = |(free_gnt & column(share2, j));
         assign free_pin[j]   = |(free_gnt & column(pin, j));
         assign free_light[j] = |(free_gnt & column(spread, j));
       end
@@ -206,7 +257,12 @@ module flo_im_cand #(
       // least loaded link for the starvation bound, by the previous slot's order
       wire [CENTERS-1:0] by_rank = to_rank(free_links, rank);
       wire [CENTERS-1:0] first_rank = by_rank & ~(by_rank - 1'b1);
-      wire [CENTERS-1:0] least = from_rank(first_rank, rank);
+      wire [CENTERS-1:0] least_rank = from_rank(first_rank, rank);
+
+      // a class-0 claim dropped by the correction stays on its link, which
+      // the slot before left idle for it
+      wire [CENTERS-1:0] kept_link = (p == 0) ? claim_keep & free_links : {CENTERS{1'b0}};
+      wire [CENTERS-1:0] least = (|kept_link) ? kept_link : least_rank;
 
       /* verilator lint_off UNUSEDSIGNAL */
       // only the index of the stalled queue is kept
@@ -241,6 +297,9 @@ module flo_im_cand #(
           free_req_reg[p*CENTERS+:CENTERS] <= free_links;
           free_least_reg[p*CENTERS+:CENTERS] <= least;
           free_cred2_reg[p*CENTERS+:CENTERS] <= free_cred2;
+          free_empty_reg[p*CENTERS+:CENTERS] <= free_empty;
+          free_pool2_reg[p*CENTERS+:CENTERS] <= free_pool2;
+          free_share2_reg[p*CENTERS+:CENTERS] <= free_share2;
           free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
           stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
         end

@@ -22,6 +22,9 @@ module flo_im_credit #(
     output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred2_mc,
+    output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] empty_uc,
+    output wire [                                  CENTERS*MODULES-1:0] pool_two,
+    output wire [                          CENTERS*MODULES*CLASSES-1:0] share_two,
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
     output reg  [                                  CENTERS*MODULES-1:0] light_reg,
@@ -100,6 +103,7 @@ module flo_im_credit #(
       wire [CLASSES*PORTS-1:0] room2_uc;
       wire [CLASSES*MODULES-1:0] room1_mc;
       wire [CLASSES*MODULES-1:0] room2_mc;
+      wire [CLASSES*PORTS-1:0] none_uc;
 
       for (o = 0; o < MODULES; o = o + 1) begin : g_om
         localparam integer ENTRY = j * MODULES + o;
@@ -176,6 +180,7 @@ module flo_im_credit #(
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
             assign room2_uc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
+            assign none_uc[FLAG] = used_reg == 0;
           end
         end
 
@@ -205,6 +210,13 @@ module flo_im_credit #(
             end
           end
         end
+
+        // room left for one more pool cell after a grant of another location
+        assign pool_two[ENTRY] = pool_reg + 1'b1 < POOL_CELLS;
+        for (p = 0; p < CLASSES; p = p + 1) begin : g_share
+          wire [CAP_W-1:0] share_used = {{(CAP_W - CLS_W) {1'b0}}, cls_reg[p*CLS_W+:CLS_W]};
+          assign share_two[ENTRY*CLASSES+p] = share_used + 1'b1 < class_cap[p*CAP_W+:CAP_W];
+        end
       end
 
       // cells of this input module in or on their way to center module j
@@ -222,6 +234,7 @@ module flo_im_credit #(
       assign cred2_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = room2_uc;
       assign cred1_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room1_mc;
       assign cred2_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room2_mc;
+      assign empty_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = none_uc;
       assign load_zero[j] = load_reg == 0;
     end
   endgenerate

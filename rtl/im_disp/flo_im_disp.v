@@ -70,6 +70,9 @@ module flo_im_disp #(
   wire [CENTERS*CLASSES*PORTS-1:0] cred2_uc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred1_mc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred2_mc;
+  wire [CENTERS*CLASSES*PORTS-1:0] empty_uc;
+  wire [CENTERS*MODULES-1:0] pool_two;
+  wire [CENTERS*MODULES*CLASSES-1:0] share_two;
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
@@ -149,6 +152,9 @@ module flo_im_disp #(
       .cred2_uc    (cred2_uc),
       .cred1_mc    (cred1_mc),
       .cred2_mc    (cred2_mc),
+      .empty_uc    (empty_uc),
+      .pool_two    (pool_two),
+      .share_two   (share_two),
       .load        (load),
       .load_zero   (load_zero),
       .light_reg   (light),
@@ -242,6 +248,9 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_idx;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_two;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_cred2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_empty;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_share2;
   wire [MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_oms;
   wire [MOD_PORTS*CLASSES-1:0] free_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] free_idx;
@@ -249,6 +258,11 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_req;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_least;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_empty;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_share2;
+  wire [MOD_PORTS*CENTERS-1:0] claim_keep;
+  wire [MOD_PORTS-1:0] first_kept;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
@@ -289,12 +303,19 @@ module flo_im_disp #(
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
           .cred2_mc      (cred2_mc),
+          .empty_uc      (empty_uc),
+          .pool_two      (pool_two),
+          .share_two     (share_two),
+          .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
           .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
           .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_idx_reg   (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .pin_two_reg   (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_cred2_reg (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_empty_reg (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_pool2_reg (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_share2_reg(pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_oms_reg   (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
           .free_vld_reg  (free_vld[AC+:CLASSES]),
           .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
@@ -302,6 +323,9 @@ module flo_im_disp #(
           .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
           .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
           .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_empty_reg(free_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_pool2_reg(free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_share2_reg(free_share2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
           .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
@@ -319,6 +343,7 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASS_W-1:0] c_class;
   wire [MOD_PORTS*SLICE_W-1:0] c_idx;
   wire [MOD_PORTS*MODULES-1:0] c_oms;
+  wire [MOD_PORTS-1:0] c_pool;
   wire [CENTERS-1:0] c_share;
   wire [CENTERS*IN_W-1:0] c_share_bank;
   wire [CENTERS*CLASS_W-1:0] c_share_class;
@@ -352,6 +377,9 @@ module flo_im_disp #(
       .pin_idx        (pin_idx),
       .pin_two        (pin_two),
       .pin_cred2      (pin_cred2),
+      .pin_empty      (pin_empty),
+      .pin_pool2      (pin_pool2),
+      .pin_share2     (pin_share2),
       .pin_oms        (pin_oms),
       .free_vld       (free_vld),
       .free_idx       (free_idx),
@@ -359,6 +387,9 @@ module flo_im_disp #(
       .free_req       (free_req),
       .free_least     (free_least),
       .free_cred2     (free_cred2),
+      .free_empty     (free_empty),
+      .free_pool2     (free_pool2),
+      .free_share2    (free_share2),
       .free_oms       (free_oms),
       .stall_vld      (stall_vld),
       .stall_idx      (stall_idx),
@@ -370,11 +401,15 @@ module flo_im_disp #(
       .prev_class     (c_class),
       .prev_idx       (c_idx),
       .prev_oms       (c_oms),
+      .prev_pool      (c_pool),
       .gnt_vld_reg    (c_vld),
       .gnt_link_reg   (c_link),
       .gnt_class_reg  (c_class),
       .gnt_idx_reg    (c_idx),
       .gnt_oms_reg    (c_oms),
+      .gnt_pool_reg   (c_pool),
+      .first_kept     (first_kept),
+      .claim_keep_reg (claim_keep),
       .share_reg      (c_share),
       .share_bank_reg (c_share_bank),
       .share_class_reg(c_share_class),
@@ -461,25 +496,43 @@ module flo_im_disp #(
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
         end
 
-        // starvation bound of free queues
-        for (c = 0; c < CLASSES; c = c + 1) begin
+        // Starvation bound of the bank's class 0, cleared only by a class-0
+        // grant, and of free queues of the other classes. A class-0 slot with
+        // nothing to offer keeps the count.
+        wait_count = wait_reg[(b*CLASSES)*URGENT_W+:URGENT_W];
+        if (c_vld[b] && cls == 0) wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = 0;
+        else if (c_fwait[b*CLASSES] && wait_count != URGENT_SLOTS)
+          wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
+        for (c = 1; c < CLASSES; c = c + 1) begin
           wait_count = wait_reg[(b*CLASSES+c)*URGENT_W+:URGENT_W];
           if (!c_fwait[b*CLASSES+c]) wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = 0;
           else if (wait_count != URGENT_SLOTS)
             wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
         end
       end
+
+      // the class-0 turn passes a queue once it is granted, seen in the first
+      // pass or else when the grant leaves stage d
+      if (load_b) begin
+        if (first_kept[b]) begin
+          free_ptr_next[(b*CLASSES)*SLICE_W+:SLICE_W] =
+              next_index(free_idx[(b*CLASSES)*SLICE_W+:SLICE_W]);
+        end else if (c_vld[b] && cls == 0) begin
+          free_ptr_next[(b*CLASSES)*SLICE_W+:SLICE_W] = next_index(idx);
+        end
+      end
     end
 
-    // the pointers pass the queue offered to the matching, granted or not,
-    // because the next slot's offer is read before this grant is known and a
-    // repeated offer of a one-cell queue is dropped in stage b
+    // Above class 0 the pointers pass the queue offered to the matching,
+    // granted or not, because the next slot's offer is read before this grant
+    // is known and a repeated offer of a one-cell queue is dropped in stage b.
     if (load_b) begin
       for (e = 0; e < MOD_PORTS * CLASSES * CENTERS; e = e + 1) begin
-        if (pin_vld[e]) pin_ptr_next[e*SLICE_W+:SLICE_W] = next_index(pin_idx[e*SLICE_W+:SLICE_W]);
+        if (pin_vld[e] && e % (CLASSES * CENTERS) >= CENTERS)
+          pin_ptr_next[e*SLICE_W+:SLICE_W] = next_index(pin_idx[e*SLICE_W+:SLICE_W]);
       end
       for (e = 0; e < MOD_PORTS * CLASSES; e = e + 1) begin
-        if (free_vld[e])
+        if (free_vld[e] && e % CLASSES != 0)
           free_ptr_next[e*SLICE_W+:SLICE_W] = next_index(free_idx[e*SLICE_W+:SLICE_W]);
       end
     end

@@ -15,6 +15,9 @@ module flo_im_match #(
     input  wire [MOD_PORTS*CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_idx,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_two,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_cred2,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_empty,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool2,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] pin_share2,
     input  wire [                    MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] free_vld,
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_idx,
@@ -22,6 +25,9 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_req,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_least,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_empty,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_pool2,
+    input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] free_share2,
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] free_oms,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] stall_vld,
     input  wire [        MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx,
@@ -33,11 +39,15 @@ module flo_im_match #(
     input  wire [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] prev_class,
     input  wire [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] prev_idx,
     input  wire [                                    MOD_PORTS*MODULES-1:0] prev_oms,
+    input  wire [                                            MOD_PORTS-1:0] prev_pool,
     output reg  [                                            MOD_PORTS-1:0] gnt_vld_reg,
     output reg  [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] gnt_link_reg,
     output reg  [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] gnt_class_reg,
     output reg  [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] gnt_idx_reg,
     output reg  [                                    MOD_PORTS*MODULES-1:0] gnt_oms_reg,
+    output reg  [                                            MOD_PORTS-1:0] gnt_pool_reg,
+    output reg  [                                            MOD_PORTS-1:0] first_kept,
+    output reg  [                                    MOD_PORTS*CENTERS-1:0] claim_keep_reg,
     output reg  [                                              CENTERS-1:0] share_reg,
     output reg  [    CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] share_bank_reg,
     output reg  [        CENTERS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] share_class_reg,
@@ -63,6 +73,10 @@ module flo_im_match #(
 
   // stage b: drop what the matching now in stage d has used up
   wire [CENTERS*MODULES-1:0] prev_link_oms;
+  wire [CENTERS-1:0] prev_link_mc;
+  wire [CENTERS-1:0] prev_link_pool;
+  wire [CENTERS*CLASS_W-1:0] prev_link_class;
+  wire [CENTERS*SLICE_W-1:0] prev_link_idx;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_ok;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_ok;
   wire [MOD_PORTS*CENTERS-1:0] free0_fix;
@@ -71,6 +85,9 @@ module flo_im_match #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_take;
   wire [MOD_PORTS*CLASSES-1:0] urgent_on;
   wire [MOD_PORTS*CLASSES-1:0] mc_again;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool;
+  wire [MOD_PORTS-1:0] want0;
 
   genvar a;
   genvar p;
@@ -80,14 +97,33 @@ module flo_im_match #(
   generate
     for (j = 0; j < CENTERS; j = j + 1) begin : g_prev
       reg [MODULES-1:0] oms;
+      reg pool;
+      reg [CLASS_W-1:0] cls;
+      reg [SLICE_W-1:0] idx;
+      reg on_link;
       integer b;
+
+      // at most one grant per link, so the fields are ored
       always @* begin
         oms = {MODULES{1'b0}};
+        pool = 1'b0;
+        cls = {CLASS_W{1'b0}};
+        idx = {SLICE_W{1'b0}};
         for (b = 0; b < MOD_PORTS; b = b + 1) begin
-          if (prev_vld[b] && prev_link[b*CM_W+:CM_W] == j) oms = oms | prev_oms[b*MODULES+:MODULES];
+          on_link = prev_vld[b] && prev_link[b*CM_W+:CM_W] == j;
+          if (on_link) begin
+            oms  = oms | prev_oms[b*MODULES+:MODULES];
+            pool = pool | prev_pool[b];
+            cls  = cls | prev_class[b*CLASS_W+:CLASS_W];
+            idx  = idx | prev_idx[b*SLICE_W+:SLICE_W];
+          end
         end
       end
       assign prev_link_oms[j*MODULES+:MODULES] = oms;
+      assign prev_link_pool[j] = pool;
+      assign prev_link_class[j*CLASS_W+:CLASS_W] = cls;
+      assign prev_link_idx[j*SLICE_W+:SLICE_W] = idx;
+      assign prev_link_mc[j] = idx == MC_IDX;
     end
 
     for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_bank
@@ -106,10 +142,29 @@ module flo_im_match #(
           wire pin_same = prev_vld[a] && pclass == p && pidx == idx;
           wire pin_hit = |(prev_link_oms[j*MODULES+:MODULES] & pin_oms[APJ*MODULES+:MODULES]);
           wire free_hit = |(prev_link_oms[j*MODULES+:MODULES] & free_oms[AP*MODULES+:MODULES]);
-          wire pin_room = (pin_same && idx == MC_IDX) ? after_room[APJ] :
-              !pin_hit || pin_cred2[APJ];
-          wire free_room = (free_same && fidx == MC_IDX) ? after_room[APJ] :
-              !free_hit || free_cred2[APJ];
+
+          // The grant on this link takes room from the offer only through its
+          // own location or through pool and class share of the same bank.
+          wire link_mc = prev_link_mc[j];
+          wire link_pool = prev_link_pool[j];
+          wire link_class = prev_link_class[j*CLASS_W+:CLASS_W] == p;
+          wire [SLICE_W-1:0] link_idx = prev_link_idx[j*SLICE_W+:SLICE_W];
+          wire pin_own = !link_mc && link_class && link_idx == idx;
+          wire free_own = !link_mc && link_class && link_idx == fidx;
+          wire pin_spare = pin_empty[APJ] || !link_pool
+              || (pin_pool2[APJ] && (!link_class || pin_share2[APJ]));
+          wire free_spare = free_empty[APJ] || !link_pool
+              || (free_pool2[APJ] && (!link_class || free_share2[APJ]));
+          wire pin_room = (idx == MC_IDX) ?
+              (pin_same ? after_room[APJ] : !pin_hit || pin_cred2[APJ]) :
+              !pin_hit || (pin_own ? pin_cred2[APJ] : pin_spare);
+          wire free_room = (fidx == MC_IDX) ?
+              (free_same ? after_room[APJ] : !free_hit || free_cred2[APJ]) :
+              !free_hit || (free_own ? free_cred2[APJ] : free_spare);
+
+          // the grant takes a pool cell unless its location is empty there
+          assign pin_pool[APJ] = idx == MC_IDX || !pin_empty[APJ] || (pin_hit && pin_own);
+          assign free_pool[APJ] = fidx == MC_IDX || !free_empty[APJ] || (free_hit && free_own);
 
           // the same queue again needs a second cell on the same link, which
           // for multicast is the cell after the head, with its own member set
@@ -123,19 +178,31 @@ module flo_im_match #(
         // class 0 claims it before the correction, which then only confirms
         // the grant, to keep the correction off the path into the class-0 pass
         wire [CENTERS-1:0] least = free_least[AP*CENTERS+:CENTERS];
+        wire [CENTERS-1:0] pinned = pin_vld[AP*CENTERS+:CENTERS];
+        wire [CENTERS-1:0] claim;
         if (p == 0) begin : g_early
-          assign urgent_on[AP] = urgent[AP] && free_vld[AP] && |least;
+          // the urgent count of class 0 is per bank, and its one candidate
+          // claims its pinned link or the least loaded free link
+          assign claim = free_vld[AP] ? least : pinned;
+          assign urgent_on[AP] = urgent[AP] && |claim;
         end else begin : g_late
+          assign claim = least;
           assign urgent_on[AP] = urgent[AP] && |(least & free_fix);
         end
-        assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? least : {CENTERS{1'b0}};
+        assign urgent_link[AP*CENTERS+:CENTERS] = urgent_on[AP] ? claim : {CENTERS{1'b0}};
         // above class 0 the claim can fail on a link the class-0 pass took, so
         // the urgent queue also asks for its other links in the free sub-pass
         assign urgent_free[AP*CENTERS+:CENTERS] = (p != 0 && urgent_on[AP]) ? free_fix :
             {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
         if (p == 0) begin : g_fix0
+          // a slot counts toward the urgent rule when the bank offers class 0,
+          // unless the offer is the queue granted in stage d without a second cell
+          wire offered = free_vld[AP] || |pinned;
+          wire twice = free_vld[AP] ? free_two[AP] : |(pinned & pin_two[AP*CENTERS+:CENTERS]);
+          wire stale = prev_vld[a] && pclass == 0 && pidx == fidx && !twice;
           assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
+          assign want0[a] = offered && !stale;
         end
       end
     end
@@ -194,14 +261,14 @@ module flo_im_match #(
       assign req_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} :
           free0_raw & ~claim0;
       assign ok_link[LEVEL_PIN0*CELLS+a*CENTERS+:CENTERS] = urgent_bank0 ?
-          free0_fix[a*CENTERS+:CENTERS] : pin0;
+          free0_fix[a*CENTERS+:CENTERS] | pin0 : pin0;
       assign ok_link[LEVEL_FREE0*CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
       assign req_link[LEVEL_PIN1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ? urg1 : pin1 & ~claim1;
       assign req_link[LEVEL_FREE1*CELLS+a*CENTERS+:CENTERS] = urgent_bank1 ?
           urg_free1 & ~claim1 : free1 & ~claim1;
 
       // class-0 requests the correction keeps, offered again in the second pass
-      assign retry_link[a*CENTERS+:CENTERS] = urgent_bank0 ? {CENTERS{1'b0}} : pin0;
+      assign retry_link[a*CENTERS+:CENTERS] = pin0;
       assign retry_link[CELLS+a*CENTERS+:CENTERS] = free0_fix[a*CENTERS+:CENTERS];
 
       // free grants of the second pass go to the urgent queue of the bank
@@ -297,19 +364,58 @@ module flo_im_match #(
   wire [CELLS-1:0] pin0_kept = pin0_grant & ok_grid[LEVEL_PIN0*CELLS+:CELLS];
   wire [CELLS-1:0] free0_kept = free0_grant & ok_grid[LEVEL_FREE0*CELLS+:CELLS];
   wire [CELLS-1:0] dropped = (pin0_grant | free0_grant) & ~(pin0_kept | free0_kept);
+
+  // An urgent claim that the correction drops leaves its link idle in the
+  // second pass, and a free claim takes the same link in the next slot, so
+  // the stage-d grant it meets there can no longer take its room.
+  reg [MOD_PORTS-1:0] urgent_rows;
   reg [MOD_PORTS-1:0] rows_back;
   reg [CENTERS-1:0] cols_back;
+  reg [MOD_PORTS-1:0] claim_lost;
   integer db;
   integer dj;
+  integer di;
   always @* begin
+    urgent_rows = {MOD_PORTS{1'b0}};
+    for (db = 0; db < MOD_PORTS; db = db + 1) begin
+      for (di = 0; di < MOD_PORTS; di = di + 1) begin
+        if (row_of[db*MOD_PORTS+di] && urgent_on[db*CLASSES]) urgent_rows[di] = 1'b1;
+      end
+    end
     rows_back = {MOD_PORTS{1'b0}};
     cols_back = {CENTERS{1'b0}};
     for (db = 0; db < MOD_PORTS; db = db + 1) begin
       for (dj = 0; dj < CENTERS; dj = dj + 1) begin
         if (dropped[db*CENTERS+dj]) begin
           rows_back[db] = 1'b1;
-          cols_back[dj] = 1'b1;
+          if (!urgent_rows[db]) cols_back[dj] = 1'b1;
         end
+      end
+    end
+
+    // banks of the first pass, from rows back to banks
+    first_kept = {MOD_PORTS{1'b0}};
+    claim_lost = {MOD_PORTS{1'b0}};
+    for (db = 0; db < MOD_PORTS; db = db + 1) begin
+      for (di = 0; di < MOD_PORTS; di = di + 1) begin
+        if (row_of[db*MOD_PORTS+di]) begin
+          first_kept[db] = first_kept[db] | |(pin0_kept[di*CENTERS+:CENTERS]
+              | free0_kept[di*CENTERS+:CENTERS]);
+          claim_lost[db] = claim_lost[db] | |dropped[di*CENTERS+:CENTERS];
+        end
+      end
+    end
+  end
+
+  integer kb;
+  always @(posedge clk) begin
+    if (rst) begin
+      claim_keep_reg <= {MOD_PORTS * CENTERS{1'b0}};
+    end else if (load_b) begin
+      for (kb = 0; kb < MOD_PORTS; kb = kb + 1) begin
+        claim_keep_reg[kb*CENTERS+:CENTERS] <=
+            (claim_lost[kb] && urgent_on[kb*CLASSES] && free_vld[kb*CLASSES]) ?
+            urgent_link[(kb*CLASSES)*CENTERS+:CENTERS] : {CENTERS{1'b0}};
       end
     end
   end
@@ -332,7 +438,12 @@ module flo_im_match #(
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] urgent_link_reg;
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_take_reg;
   reg [MOD_PORTS*CLASSES-1:0] mc_again_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool_reg;
+  reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool_reg;
+  reg [MOD_PORTS-1:0] want0_reg;
+  reg [MOD_PORTS-1:0] urgent_pin_reg;
 
+  integer ub;
   always @(posedge clk) begin
     if (load_b) begin
       mc_again_reg <= mc_again;
@@ -346,6 +457,12 @@ module flo_im_match #(
       urgent_reg <= urgent_on;
       urgent_link_reg <= urgent_link;
       free_take_reg <= free_take;
+      pin_pool_reg <= pin_pool;
+      free_pool_reg <= free_pool;
+      want0_reg <= want0;
+      for (ub = 0; ub < MOD_PORTS; ub = ub + 1) begin
+        urgent_pin_reg[ub] <= urgent_on[ub*CLASSES] && !free_vld[ub*CLASSES];
+      end
     end
   end
 
@@ -455,6 +572,7 @@ module flo_im_match #(
       reg [CLASS_W-1:0] cls;
       reg [SLICE_W-1:0] idx;
       reg [MODULES-1:0] oms;
+      reg pool;
       reg is_free;
       reg stall;
       reg [CLASS_W-1:0] stall_class;
@@ -469,6 +587,7 @@ module flo_im_match #(
       reg [LEVELS*CENTERS-1:0] sel_free;
       reg [LEVELS*CENTERS*SLICE_W-1:0] sel_idx;
       reg [LEVELS*CENTERS*MODULES-1:0] sel_oms;
+      reg [LEVELS*CENTERS-1:0] sel_pool;
       reg [LEVELS*CENTERS-1:0] gather;
       integer cls_i;
       integer cand_i;
@@ -486,6 +605,7 @@ module flo_im_match #(
         sel_free = {LEVELS * CENTERS{1'b0}};
         sel_idx = {LEVELS * CENTERS * SLICE_W{1'b0}};
         sel_oms = {LEVELS * CENTERS * MODULES{1'b0}};
+        sel_pool = {LEVELS * CENTERS{1'b0}};
         for (lv2 = 0; lv2 < LEVELS; lv2 = lv2 + 1) begin
           urgent_pass = 1'b0;
           for (c = 0; c < CLASSES; c = c + 1) begin
@@ -518,7 +638,7 @@ module flo_im_match #(
                   if (urgent_link_reg[(a*CLASSES+c)*CENTERS+k]) begin
                     found = 1'b1;
                     cand_cls = c[CLASS_W-1:0];
-                    cand_free = 1'b1;
+                    cand_free = !(c == 0 && urgent_pin_reg[a]);
                   end
                 end else if (pin_ok_reg[(a*CLASSES+c)*CENTERS+k]) begin
                   found = 1'b1;
@@ -535,9 +655,11 @@ module flo_im_match #(
             if (cand_free) begin
               sel_idx[t*SLICE_W+:SLICE_W] = free_idx[(a*CLASSES+cand_i)*SLICE_W+:SLICE_W];
               sel_oms[t*MODULES+:MODULES] = free_cell_oms[(a*CLASSES+cand_i)*MODULES+:MODULES];
+              sel_pool[t] = free_pool_reg[(a*CLASSES+cand_i)*CENTERS+k];
             end else begin
               sel_idx[t*SLICE_W+:SLICE_W] = pin_idx[((a*CLASSES+cand_i)*CENTERS+k)*SLICE_W+:SLICE_W];
               sel_oms[t*MODULES+:MODULES] = pin_cell_oms[((a*CLASSES+cand_i)*CENTERS+k)*MODULES+:MODULES];
+              sel_pool[t] = pin_pool_reg[(a*CLASSES+cand_i)*CENTERS+k];
             end
           end
         end
@@ -545,6 +667,7 @@ module flo_im_match #(
         // one-hot select, an or of every level and link for each bit
         vld = |sel;
         is_free = |(sel & sel_free);
+        pool = |(sel & sel_pool);
         for (w = 0; w < CM_W; w = w + 1) begin
           for (t = 0; t < LEVELS * CENTERS; t = t + 1) gather[t] = sel[t] && ((t % CENTERS) >> w) % 2 == 1;
           link[w] = |gather;
@@ -574,7 +697,8 @@ module flo_im_match #(
             stall_idx_sel = stall_idx[(a*CLASSES+c)*SLICE_W+:SLICE_W];
           end
         end
-        for (c = 0; c < CLASSES; c = c + 1) begin
+        fwait[0] = want0_reg[a] && !(vld && cls_i == 0);
+        for (c = 1; c < CLASSES; c = c + 1) begin
           fwait[c] = (|free_ok_reg[(a*CLASSES+c)*CENTERS+:CENTERS] || urgent_reg[a*CLASSES+c])
               && !(vld && is_free && cls_i == c);
         end
@@ -594,6 +718,7 @@ module flo_im_match #(
           gnt_class_reg[a*CLASS_W+:CLASS_W] <= cls;
           gnt_idx_reg[a*SLICE_W+:SLICE_W] <= idx;
           gnt_oms_reg[a*MODULES+:MODULES] <= oms;
+          gnt_pool_reg[a] <= pool;
           stall_reg[a] <= stall;
           stall_class_reg[a*CLASS_W+:CLASS_W] <= stall_class;
           stall_idx_reg[a*SLICE_W+:SLICE_W] <= stall_idx_sel;

@@ -1060,6 +1060,7 @@ module tb_flo_im_disp;
     if ($test$plusargs("model")) begin
       test_model_hits();
       test_model_count();
+      test_model_pair();
     end else if (!$test$plusargs("random")) begin
       // the directed tests name ports and classes that odd sizes lack
       test_zero_load();

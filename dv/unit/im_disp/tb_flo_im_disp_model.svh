@@ -102,3 +102,50 @@
     for (int j = 0; j < CENTERS; j++) enable_req[j] = 1'b1;
     drain(4000);
   endtask
+
+// The case of model_hits with two free class-0 cells in bank 0, for ports 1
+// and 2 of output module 0, which the bank offers in turn. Both must be
+// granted within the bound, and the bulk backlogs may lose no more link
+// slots than the two class-0 grants and one slot each.
+task automatic test_model_pair();
+  int first_q;
+  int second_q;
+  int bound;
+  int bulk_before;
+  int bulk_grants;
+  int slots;
+  reset_dut();
+  cm_class_cap[0+:CAP_W] = 0;
+  for (int j = 2; j < CENTERS; j++) enable_req[j] = 1'b0;
+  first_q = uc(1, 0);
+  second_q = uc(2, 0);
+  bound = 2 * dut.URGENT_SLOTS + 20;
+  slots = bound / 2;
+  run(4);
+  for (int i = 0; i < 400; i++) begin
+    offer(1, uc(2, CLASSES - 1));
+    offer(2, uc(3, CLASSES - 1));
+  end
+  run(60);
+  bulk_before = grant_count[1][uc(2, CLASSES-1)] + grant_count[2][uc(3, CLASSES-1)];
+  offer(0, first_q);
+  offer(0, second_q);
+  run(2 * slots);
+  bulk_grants = grant_count[1][uc(2, CLASSES-1)] + grant_count[2][uc(3, CLASSES-1)] - bulk_before;
+  check("model_pair",
+        grant_count[0][first_q] == 1 && grant_count[0][second_q] == 1
+          && max_wait[0][first_q] <= bound && max_wait[0][second_q] <= bound
+          && bulk_grants >= 2 * slots - 4,
+        $sformatf(
+        "free class-0 queues %0d and %0d of bank 0 waited %0d and %0d cycles, at most %0d allowed, bulk grants %0d in %0d slots of two links, at least %0d",
+        first_q,
+        second_q,
+        max_wait[0][first_q],
+        max_wait[0][second_q],
+        bound,
+        bulk_grants,
+        slots,
+        2 * slots - 4
+        ));
+  drain(3000);
+endtask
