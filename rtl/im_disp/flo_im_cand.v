@@ -27,10 +27,9 @@ module flo_im_cand #(
     input  wire [                            CENTERS*MODULES-1:0] pool_two,
     input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
     input  wire [                                    CENTERS-1:0] claim_keep,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // class 0 is offered from its turn pointer, its pinned pointers are not read
+    input  wire                                                   urgent0,
+    input  wire [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_ptr,
     input  wire [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_ptr,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_ptr,
     output reg  [                            CLASSES*CENTERS-1:0] pin_vld_reg,
     output reg  [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_idx_reg,
@@ -52,6 +51,9 @@ module flo_im_cand #(
     output reg  [                            CLASSES*MODULES-1:0] free_oms_reg,
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
+    output reg                                                    turn_vld_reg,
+    output reg  [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_idx_reg,
+    output reg                                                    turn_two_reg,
     output reg  [                            CLASSES*MODULES-1:0] after_oms_reg,
     output reg  [                            CLASSES*CENTERS-1:0] after_room_reg
 );
@@ -83,7 +85,10 @@ module flo_im_cand #(
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
       wire [SLICE-1:0] free_elig;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // only class 0 has a turn
       wire [SLICE-1:0] pin_elig;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       for (e = 0; e < SLICE; e = e + 1) begin : g_entry
         localparam integer Q = (e < PORTS) ? e * CLASSES + p : UC_QUEUES + p;
@@ -133,10 +138,55 @@ module flo_im_cand #(
         assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);
       end
 
-      // Class 0 offers one queue per bank, the first eligible one from its turn
-      // pointer, pinned or free. The pointer passes a queue only when it is
-      // granted, so a queue waits for at most one grant of each other one.
-      wire [SLICE-1:0] turn_req = (p == 0) ? (pin_elig | free_elig) : free_elig;
+      // The turn of class 0 is the first eligible class-0 queue, pinned or
+      // free, from a pointer that passes a queue only when it is granted. An
+      // urgent bank offers its turn queue alone.
+      wire [SLICE-1:0] turn_gnt;
+      wire [SLICE_W-1:0] turn_idx;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire turn_any;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire urgent = p == 0 && urgent0;
+      wire [SLICE-1:0] spin_gnt;
+      wire [SLICE_W-1:0] spin_idx;
+      /* verilator lint_off UNUSEDSIGNAL */
+      // a free pick is found from its one-hot grant
+      wire spin_any;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SLICE-1:0] free_gnt = urgent ? turn_gnt & free : spin_gnt;
+      wire [SLICE_W-1:0] free_idx = urgent ? turn_idx : spin_idx;
+      wire free_any = |free_gnt;
+
+      if (p == 0) begin : g_turn
+        flo_rr_pick #(
+            .WIDTH(SLICE)
+        ) u_turn (
+            .req    (pin_elig | free_elig),
+            .start  (turn_ptr),
+            .gnt    (turn_gnt),
+            .gnt_idx(turn_idx),
+            .any    (turn_any)
+        );
+
+        always @(posedge clk) begin
+          if (rst) begin
+            turn_vld_reg <= 1'b0;
+          end else if (load) begin
+            turn_vld_reg <= turn_any;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (load) begin
+            turn_idx_reg <= turn_idx;
+            turn_two_reg <= |(turn_gnt & two);
+          end
+        end
+      end else begin : g_no_turn
+        assign turn_gnt = {SLICE{1'b0}};
+        assign turn_idx = {SLICE_W{1'b0}};
+        assign turn_any = 1'b0;
+      end
 
       // Room for the multicast cell after the head on each link, if the head
       // goes there in the slot before. A bank shared by both cells needs two.
@@ -157,30 +207,28 @@ module flo_im_cand #(
 
       // pinned queues, one pick per center module
       for (j = 0; j < CENTERS; j = j + 1) begin : g_pinned
-        wire [SLICE-1:0] gnt;
-        wire [SLICE_W-1:0] idx;
-        wire any;
-        if (p == 0) begin : g_turn
-          assign gnt = turn_gnt & ~free & column(pin, j);
-          assign idx = turn_idx;
-          assign any = |gnt;
-        end else begin : g_round
-          wire [SLICE-1:0] elig;
-          for (e = 0; e < SLICE; e = e + 1) begin : g_elig
-            // a queue marked by the hold rule is not offered to its old module again
-            assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
-                && cred1[e*CENTERS+j] && cm_enable[j];
-          end
-          flo_rr_pick #(
-              .WIDTH(SLICE)
-          ) u_pick (
-              .req    (elig),
-              .start  (pin_ptr[(p*CENTERS+j)*SLICE_W+:SLICE_W]),
-              .gnt    (gnt),
-              .gnt_idx(idx),
-              .any    (any)
-          );
+        wire [SLICE-1:0] elig;
+        wire [SLICE-1:0] round_gnt;
+        wire [SLICE_W-1:0] round_idx;
+        wire round_any;
+        for (e = 0; e < SLICE; e = e + 1) begin : g_elig
+          // a queue marked by the hold rule is not offered to its old module again
+          assign elig[e] = base[e] && !free[e] && !avoid[e] && pin[e*CENTERS+j]
+              && cred1[e*CENTERS+j] && cm_enable[j];
         end
+        flo_rr_pick #(
+            .WIDTH(SLICE)
+        ) u_pick (
+            .req    (elig),
+            .start  (pin_ptr[(p*CENTERS+j)*SLICE_W+:SLICE_W]),
+            .gnt    (round_gnt),
+            .gnt_idx(round_idx),
+            .any    (round_any)
+        );
+        wire [SLICE-1:0] turn_here = turn_gnt & ~free & column(pin, j);
+        wire [SLICE-1:0] gnt = urgent ? turn_here : round_gnt;
+        wire [SLICE_W-1:0] idx = urgent ? turn_idx : round_idx;
+        wire any = urgent ? |turn_here : round_any;
 
         always @(posedge clk) begin
           if (rst) begin
@@ -204,15 +252,6 @@ module flo_im_cand #(
       end
 
       // free queues, one pick per class, offered to every center module with room
-      wire [SLICE-1:0] turn_gnt;
-      wire [SLICE_W-1:0] turn_idx;
-      /* verilator lint_off UNUSEDSIGNAL */
-      // a free pick is found from its one-hot grant
-      wire turn_any;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [SLICE-1:0] free_gnt = turn_gnt & free;
-      wire [SLICE_W-1:0] free_idx = turn_idx;
-      wire free_any = |free_gnt;
       wire [CENTERS-1:0] free_req;
       wire [CENTERS-1:0] free_cred2;
       wire [CENTERS-1:0] free_empty;
@@ -226,11 +265,11 @@ module flo_im_cand #(
       flo_rr_pick #(
           .WIDTH(SLICE)
       ) u_free (
-          .req    (turn_req),
+          .req    (free_elig),
           .start  (free_ptr[p*SLICE_W+:SLICE_W]),
-          .gnt    (turn_gnt),
-          .gnt_idx(turn_idx),
-          .any    (turn_any)
+          .gnt    (spin_gnt),
+          .gnt_idx(spin_idx),
+          .any    (spin_any)
       );
 
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free

@@ -240,6 +240,16 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
+  // starvation counts, class 0 per bank and the other classes per bank and class
+  reg [MOD_PORTS*CLASSES*URGENT_W-1:0] wait_reg;
+  wire [MOD_PORTS*CLASSES-1:0] urgent;
+
+  generate
+    for (k = 0; k < MOD_PORTS * CLASSES; k = k + 1) begin : g_urgent
+      assign urgent[k] = wait_reg[k*URGENT_W+:URGENT_W] == URGENT_SLOTS;
+    end
+  endgenerate
+
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
   reg [MOD_PORTS*CLASSES*SLICE_W-1:0] free_ptr_reg;
@@ -263,6 +273,11 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_share2;
   wire [MOD_PORTS*CENTERS-1:0] claim_keep;
   wire [MOD_PORTS-1:0] first_kept;
+  wire [MOD_PORTS-1:0] turn_vld;
+  wire [MOD_PORTS*SLICE_W-1:0] turn_idx;
+  wire [MOD_PORTS-1:0] turn_two;
+  reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_reg;
+  reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_next;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
@@ -307,6 +322,11 @@ module flo_im_disp #(
           .pool_two      (pool_two),
           .share_two     (share_two),
           .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
+          .urgent0       (urgent[a*CLASSES]),
+          .turn_ptr      (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
+          .turn_vld_reg  (turn_vld[a]),
+          .turn_idx_reg  (turn_idx[a*SLICE_W+:SLICE_W]),
+          .turn_two_reg  (turn_two[a]),
           .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
           .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
@@ -336,14 +356,13 @@ module flo_im_disp #(
   endgenerate
 
   // stages b and c
-  reg [MOD_PORTS*CLASSES*URGENT_W-1:0] wait_reg;
-  wire [MOD_PORTS*CLASSES-1:0] urgent;
   wire [MOD_PORTS-1:0] c_vld;
   wire [MOD_PORTS*CM_W-1:0] c_link;
   wire [MOD_PORTS*CLASS_W-1:0] c_class;
   wire [MOD_PORTS*SLICE_W-1:0] c_idx;
   wire [MOD_PORTS*MODULES-1:0] c_oms;
   wire [MOD_PORTS-1:0] c_pool;
+  wire [MOD_PORTS-1:0] c_turn;
   wire [CENTERS-1:0] c_share;
   wire [CENTERS*IN_W-1:0] c_share_bank;
   wire [CENTERS*CLASS_W-1:0] c_share_class;
@@ -353,12 +372,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*SLICE_W-1:0] c_stall_idx;
   wire [MOD_PORTS*CLASSES-1:0] c_fwait;
   wire c_idle;
-
-  generate
-    for (k = 0; k < MOD_PORTS * CLASSES; k = k + 1) begin : g_urgent
-      assign urgent[k] = wait_reg[k*URGENT_W+:URGENT_W] == URGENT_SLOTS;
-    end
-  endgenerate
 
   flo_im_match #(
       .MOD_PORTS(MOD_PORTS),
@@ -396,6 +409,9 @@ module flo_im_disp #(
       .after_oms      (after_oms),
       .after_room     (after_room),
       .urgent         (urgent),
+      .turn_vld       (turn_vld),
+      .turn_idx       (turn_idx),
+      .turn_two       (turn_two),
       .prev_vld       (c_vld),
       .prev_link      (c_link),
       .prev_class     (c_class),
@@ -408,6 +424,7 @@ module flo_im_disp #(
       .gnt_idx_reg    (c_idx),
       .gnt_oms_reg    (c_oms),
       .gnt_pool_reg   (c_pool),
+      .gnt_turn_reg   (c_turn),
       .first_kept     (first_kept),
       .claim_keep_reg (claim_keep),
       .share_reg      (c_share),
@@ -464,6 +481,7 @@ module flo_im_disp #(
     wait_next = wait_reg;
     pin_ptr_next = pin_ptr_reg;
     free_ptr_next = free_ptr_reg;
+    turn_ptr_next = turn_ptr_reg;
     for (b = 0; b < MOD_PORTS; b = b + 1) begin
       cls  = c_class[b*CLASS_W+:CLASS_W];
       idx  = c_idx[b*SLICE_W+:SLICE_W];
@@ -496,11 +514,11 @@ module flo_im_disp #(
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
         end
 
-        // Starvation bound of the bank's class 0, cleared only by a class-0
-        // grant, and of free queues of the other classes. A class-0 slot with
-        // nothing to offer keeps the count.
+        // Starvation bound of the bank's class-0 turn, cleared only by a grant
+        // of the turn queue, and of free queues of the other classes. A slot
+        // with no class-0 turn keeps the count.
         wait_count = wait_reg[(b*CLASSES)*URGENT_W+:URGENT_W];
-        if (c_vld[b] && cls == 0) wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = 0;
+        if (c_turn[b]) wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = 0;
         else if (c_fwait[b*CLASSES] && wait_count != URGENT_SLOTS)
           wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
         for (c = 1; c < CLASSES; c = c + 1) begin
@@ -511,28 +529,27 @@ module flo_im_disp #(
         end
       end
 
-      // the class-0 turn passes a queue once it is granted, seen in the first
-      // pass or else when the grant leaves stage d
+      // The class-0 turn passes a queue once it is granted, seen in the first
+      // pass of an urgent bank, which offers the turn queue alone, or else when
+      // the grant leaves stage d.
       if (load_b) begin
-        if (first_kept[b]) begin
-          free_ptr_next[(b*CLASSES)*SLICE_W+:SLICE_W] =
-              next_index(free_idx[(b*CLASSES)*SLICE_W+:SLICE_W]);
-        end else if (c_vld[b] && cls == 0) begin
-          free_ptr_next[(b*CLASSES)*SLICE_W+:SLICE_W] = next_index(idx);
+        if (first_kept[b] && urgent[b*CLASSES]) begin
+          turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(turn_idx[b*SLICE_W+:SLICE_W]);
+        end else if (c_turn[b]) begin
+          turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(idx);
         end
       end
     end
 
-    // Above class 0 the pointers pass the queue offered to the matching,
-    // granted or not, because the next slot's offer is read before this grant
-    // is known and a repeated offer of a one-cell queue is dropped in stage b.
+    // the pointers pass the queue offered to the matching, granted or not,
+    // because the next slot's offer is read before this grant is known and a
+    // repeated offer of a one-cell queue is dropped in stage b
     if (load_b) begin
       for (e = 0; e < MOD_PORTS * CLASSES * CENTERS; e = e + 1) begin
-        if (pin_vld[e] && e % (CLASSES * CENTERS) >= CENTERS)
-          pin_ptr_next[e*SLICE_W+:SLICE_W] = next_index(pin_idx[e*SLICE_W+:SLICE_W]);
+        if (pin_vld[e]) pin_ptr_next[e*SLICE_W+:SLICE_W] = next_index(pin_idx[e*SLICE_W+:SLICE_W]);
       end
       for (e = 0; e < MOD_PORTS * CLASSES; e = e + 1) begin
-        if (free_vld[e] && e % CLASSES != 0)
+        if (free_vld[e])
           free_ptr_next[e*SLICE_W+:SLICE_W] = next_index(free_idx[e*SLICE_W+:SLICE_W]);
       end
     end
@@ -610,6 +627,9 @@ module flo_im_disp #(
       for (r = 0; r < MOD_PORTS * CLASSES; r = r + 1) begin
         free_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r * CENTERS + 1);
       end
+      for (r = 0; r < MOD_PORTS; r = r + 1) begin
+        turn_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r * CENTERS + 2);
+      end
     end else begin
       gnt_vld <= take_vld;
       watch_reg <= watch_next;
@@ -619,6 +639,7 @@ module flo_im_disp #(
       fatal <= queue_fatal || credit_fatal;
       pin_ptr_reg <= pin_ptr_next;
       free_ptr_reg <= free_ptr_next;
+      turn_ptr_reg <= turn_ptr_next;
     end
   end
 

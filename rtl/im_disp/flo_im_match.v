@@ -34,6 +34,9 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] after_oms,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] after_room,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] urgent,
+    input  wire [                                            MOD_PORTS-1:0] turn_vld,
+    input  wire [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] turn_idx,
+    input  wire [                                            MOD_PORTS-1:0] turn_two,
     input  wire [                                            MOD_PORTS-1:0] prev_vld,
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] prev_link,
     input  wire [      MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] prev_class,
@@ -46,6 +49,7 @@ module flo_im_match #(
     output reg  [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] gnt_idx_reg,
     output reg  [                                    MOD_PORTS*MODULES-1:0] gnt_oms_reg,
     output reg  [                                            MOD_PORTS-1:0] gnt_pool_reg,
+    output reg  [                                            MOD_PORTS-1:0] gnt_turn_reg,
     output reg  [                                            MOD_PORTS-1:0] first_kept,
     output reg  [                                    MOD_PORTS*CENTERS-1:0] claim_keep_reg,
     output reg  [                                              CENTERS-1:0] share_reg,
@@ -157,10 +161,10 @@ module flo_im_match #(
               || (free_pool2[APJ] && (!link_class || free_share2[APJ]));
           wire pin_room = (idx == MC_IDX) ?
               (pin_same ? after_room[APJ] : !pin_hit || pin_cred2[APJ]) :
-              !pin_hit || (pin_own ? pin_cred2[APJ] : pin_spare);
+              !pin_hit || ((pin_own || p != 0) ? pin_cred2[APJ] : pin_spare);
           wire free_room = (fidx == MC_IDX) ?
               (free_same ? after_room[APJ] : !free_hit || free_cred2[APJ]) :
-              !free_hit || (free_own ? free_cred2[APJ] : free_spare);
+              !free_hit || ((free_own || p != 0) ? free_cred2[APJ] : free_spare);
 
           // the grant takes a pool cell unless its location is empty there
           assign pin_pool[APJ] = idx == MC_IDX || !pin_empty[APJ] || (pin_hit && pin_own);
@@ -178,9 +182,17 @@ module flo_im_match #(
         // class 0 claims it before the correction, which then only confirms
         // the grant, to keep the correction off the path into the class-0 pass
         wire [CENTERS-1:0] least = free_least[AP*CENTERS+:CENTERS];
-        wire [CENTERS-1:0] pinned = pin_vld[AP*CENTERS+:CENTERS];
         wire [CENTERS-1:0] claim;
         if (p == 0) begin : g_early
+          wire [CENTERS-1:0] pinned = pin_vld[AP*CENTERS+:CENTERS];
+
+          // a slot counts toward the urgent rule when the bank has a turn
+          // queue, unless it is the queue granted in stage d without a second cell
+          wire [SLICE_W-1:0] tidx = turn_idx[a*SLICE_W+:SLICE_W];
+          wire stale = prev_vld[a] && pclass == 0 && pidx == tidx && !turn_two[a];
+          assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
+          assign want0[a] = turn_vld[a] && !stale;
+
           // the urgent count of class 0 is per bank, and its one candidate
           // claims its pinned link or the least loaded free link
           assign claim = free_vld[AP] ? least : pinned;
@@ -195,15 +207,6 @@ module flo_im_match #(
         assign urgent_free[AP*CENTERS+:CENTERS] = (p != 0 && urgent_on[AP]) ? free_fix :
             {CENTERS{1'b0}};
         assign free_ok[AP*CENTERS+:CENTERS] = urgent_on[AP] ? {CENTERS{1'b0}} : free_fix;
-        if (p == 0) begin : g_fix0
-          // a slot counts toward the urgent rule when the bank offers class 0,
-          // unless the offer is the queue granted in stage d without a second cell
-          wire offered = free_vld[AP] || |pinned;
-          wire twice = free_vld[AP] ? free_two[AP] : |(pinned & pin_two[AP*CENTERS+:CENTERS]);
-          wire stale = prev_vld[a] && pclass == 0 && pidx == fidx && !twice;
-          assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
-          assign want0[a] = offered && !stale;
-        end
       end
     end
   endgenerate
@@ -441,6 +444,7 @@ module flo_im_match #(
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool_reg;
   reg [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool_reg;
   reg [MOD_PORTS-1:0] want0_reg;
+  reg [MOD_PORTS*SLICE_W-1:0] turn_idx_reg;
   reg [MOD_PORTS-1:0] urgent_pin_reg;
 
   integer ub;
@@ -460,6 +464,7 @@ module flo_im_match #(
       pin_pool_reg <= pin_pool;
       free_pool_reg <= free_pool;
       want0_reg <= want0;
+      turn_idx_reg <= turn_idx;
       for (ub = 0; ub < MOD_PORTS; ub = ub + 1) begin
         urgent_pin_reg[ub] <= urgent_on[ub*CLASSES] && !free_vld[ub*CLASSES];
       end
@@ -573,6 +578,7 @@ module flo_im_match #(
       reg [SLICE_W-1:0] idx;
       reg [MODULES-1:0] oms;
       reg pool;
+      reg turn;
       reg is_free;
       reg stall;
       reg [CLASS_W-1:0] stall_class;
@@ -697,7 +703,8 @@ module flo_im_match #(
             stall_idx_sel = stall_idx[(a*CLASSES+c)*SLICE_W+:SLICE_W];
           end
         end
-        fwait[0] = want0_reg[a] && !(vld && cls_i == 0);
+        turn = vld && cls_i == 0 && idx == turn_idx_reg[a*SLICE_W+:SLICE_W];
+        fwait[0] = want0_reg[a] && !turn;
         for (c = 1; c < CLASSES; c = c + 1) begin
           fwait[c] = (|free_ok_reg[(a*CLASSES+c)*CENTERS+:CENTERS] || urgent_reg[a*CLASSES+c])
               && !(vld && is_free && cls_i == c);
@@ -719,6 +726,7 @@ module flo_im_match #(
           gnt_idx_reg[a*SLICE_W+:SLICE_W] <= idx;
           gnt_oms_reg[a*MODULES+:MODULES] <= oms;
           gnt_pool_reg[a] <= pool;
+          gnt_turn_reg[a] <= turn;
           stall_reg[a] <= stall;
           stall_class_reg[a*CLASS_W+:CLASS_W] <= stall_class;
           stall_idx_reg[a*SLICE_W+:SLICE_W] <= stall_idx_sel;
