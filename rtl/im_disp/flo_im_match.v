@@ -147,8 +147,10 @@ module flo_im_match #(
           wire pin_hit = |(prev_link_oms[j*MODULES+:MODULES] & pin_oms[APJ*MODULES+:MODULES]);
           wire free_hit = |(prev_link_oms[j*MODULES+:MODULES] & free_oms[AP*MODULES+:MODULES]);
 
-          // The grant on this link takes room from the offer only through its
-          // own location or through pool and class share of the same bank.
+          // For class 0 the grant on this link takes room from the offer only
+          // through its own location or through pool and class share of the
+          // same bank. The other classes keep the two-cell rule, which also
+          // spreads the cells for one output module over the links.
           wire link_mc = prev_link_mc[j];
           wire link_pool = prev_link_pool[j];
           wire link_class = prev_link_class[j*CLASS_W+:CLASS_W] == p;
@@ -193,8 +195,8 @@ module flo_im_match #(
           assign free0_fix[a*CENTERS+:CENTERS] = free_fix;
           assign want0[a] = turn_vld[a] && !stale;
 
-          // the urgent count of class 0 is per bank, and its one candidate
-          // claims its pinned link or the least loaded free link
+          // an urgent bank offers its class-0 turn queue alone, which claims
+          // its pinned link or the least loaded free link
           assign claim = free_vld[AP] ? least : pinned;
           assign urgent_on[AP] = urgent[AP] && |claim;
         end else begin : g_late

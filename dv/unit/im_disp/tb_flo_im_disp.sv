@@ -1061,6 +1061,7 @@ module tb_flo_im_disp;
       test_model_hits();
       test_model_count();
       test_model_pair();
+      test_model_fenced();
     end else if (!$test$plusargs("random")) begin
       // the directed tests name ports and classes that odd sizes lack
       test_zero_load();

@@ -149,3 +149,34 @@ task automatic test_model_pair();
         ));
   drain(3000);
 endtask
+
+  // A class-0 queue of bank 0 keeps cells parked in CM 1, which is then taken
+  // out of service, while it still has cells to send. Another class-0 queue
+  // of the bank must be granted within the bound, whatever the turn holds.
+  task automatic test_model_fenced();
+    int parked_q;
+    int free_q;
+    int bound;
+    reset_dut();
+    parked_q = uc(1, 0);
+    free_q = uc(3, 0);
+    bound = 2 * dut.URGENT_SLOTS + 20;
+    for (int j = 0; j < CENTERS; j++) enable_req[j] = j == 1;
+    om_stop[1][0] = 1'b1;
+    run(12);
+    for (int i = 0; i < 3; i++) offer(0, parked_q);
+    run(40);
+    enable_req = '1;
+    enable_req[1] = 1'b0;
+    run(12);
+    for (int i = 0; i < 4; i++) offer(0, parked_q);
+    run(4 * dut.URGENT_SLOTS);
+    offer(0, free_q);
+    run(2 * bound);
+    check("model_fenced", grant_count[0][free_q] == 1 && max_wait[0][free_q] <= bound, $sformatf(
+          "class-0 queue %0d of bank 0 waited %0d cycles beside queue %0d parked on a CM out of service, at most %0d allowed",
+          free_q, max_wait[0][free_q], parked_q, bound));
+    om_stop[1][0] = 1'b0;
+    enable_req = '1;
+    drain(3000);
+  endtask
