@@ -28,6 +28,7 @@ module flo_im_cand #(
     input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
     input  wire [                                    CENTERS-1:0] claim_keep,
     input  wire                                                   urgent0,
+    input  wire                                                   turn_kept,
     input  wire [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_ptr,
     input  wire [CLASSES*CENTERS*$clog2(MOD_PORTS*MODULES+1)-1:0] pin_ptr,
     input  wire [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] free_ptr,
@@ -62,6 +63,8 @@ module flo_im_cand #(
 
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
+  localparam integer PORTS_INT = PORTS;
+  localparam [SLICE_W-1:0] MC_SLOT = PORTS_INT[SLICE_W-1:0];
 
   // queue order within a class slice: unicast by destination, multicast last
   genvar p;
@@ -158,11 +161,15 @@ module flo_im_cand #(
       wire free_any = |free_gnt;
 
       if (p == 0) begin : g_turn
+        // the queue that the first pass just granted as the turn is passed
+        wire [SLICE_W-1:0] turn_after = (turn_idx_reg == MC_SLOT) ? {SLICE_W{1'b0}} :
+            turn_idx_reg + 1'b1;
+
         flo_rr_pick #(
             .WIDTH(SLICE)
         ) u_turn (
             .req    (pin_elig | free_elig),
-            .start  (turn_ptr),
+            .start  (turn_kept ? turn_after : turn_ptr),
             .gnt    (turn_gnt),
             .gnt_idx(turn_idx),
             .any    (turn_any)

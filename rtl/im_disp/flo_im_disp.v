@@ -272,10 +272,10 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool2;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_share2;
   wire [MOD_PORTS*CENTERS-1:0] claim_keep;
-  wire [MOD_PORTS-1:0] first_kept;
   wire [MOD_PORTS-1:0] turn_vld;
   wire [MOD_PORTS*SLICE_W-1:0] turn_idx;
   wire [MOD_PORTS-1:0] turn_two;
+  wire [MOD_PORTS-1:0] turn_kept;
   reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_reg;
   reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_next;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
@@ -323,6 +323,7 @@ module flo_im_disp #(
           .share_two     (share_two),
           .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
           .urgent0       (urgent[a*CLASSES]),
+          .turn_kept     (turn_kept[a]),
           .turn_ptr      (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
           .turn_vld_reg  (turn_vld[a]),
           .turn_idx_reg  (turn_idx[a*SLICE_W+:SLICE_W]),
@@ -425,7 +426,7 @@ module flo_im_disp #(
       .gnt_oms_reg    (c_oms),
       .gnt_pool_reg   (c_pool),
       .gnt_turn_reg   (c_turn),
-      .first_kept     (first_kept),
+      .turn_kept      (turn_kept),
       .claim_keep_reg (claim_keep),
       .share_reg      (c_share),
       .share_bank_reg (c_share_bank),
@@ -529,15 +530,12 @@ module flo_im_disp #(
         end
       end
 
-      // The class-0 turn passes a queue once it is granted, seen in the first
-      // pass of an urgent bank, which offers the turn queue alone, or else when
-      // the grant leaves stage d.
-      if (load_b) begin
-        if (first_kept[b] && urgent[b*CLASSES]) begin
-          turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(turn_idx[b*SLICE_W+:SLICE_W]);
-        end else if (c_turn[b]) begin
-          turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(idx);
-        end
+      // The class-0 turn passes a queue once its grant leaves stage d, or a
+      // slot earlier when the first pass of an urgent bank granted it.
+      if (load_a && turn_kept[b]) begin
+        turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(turn_idx[b*SLICE_W+:SLICE_W]);
+      end else if (load_d && c_turn[b]) begin
+        turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(idx);
       end
     end
 

@@ -50,7 +50,7 @@ module flo_im_match #(
     output reg  [                                    MOD_PORTS*MODULES-1:0] gnt_oms_reg,
     output reg  [                                            MOD_PORTS-1:0] gnt_pool_reg,
     output reg  [                                            MOD_PORTS-1:0] gnt_turn_reg,
-    output reg  [                                            MOD_PORTS-1:0] first_kept,
+    output reg  [                                            MOD_PORTS-1:0] turn_kept,
     output reg  [                                    MOD_PORTS*CENTERS-1:0] claim_keep_reg,
     output reg  [                                              CENTERS-1:0] share_reg,
     output reg  [    CENTERS*((MOD_PORTS > 1) ? $clog2(MOD_PORTS) : 1)-1:0] share_bank_reg,
@@ -398,21 +398,34 @@ module flo_im_match #(
       end
     end
 
-    // banks of the first pass, from rows back to banks
-    first_kept = {MOD_PORTS{1'b0}};
+    // banks whose urgent claim was dropped, from rows back to banks
     claim_lost = {MOD_PORTS{1'b0}};
     for (db = 0; db < MOD_PORTS; db = db + 1) begin
       for (di = 0; di < MOD_PORTS; di = di + 1) begin
-        if (row_of[db*MOD_PORTS+di]) begin
-          first_kept[db] = first_kept[db] | |(pin0_kept[di*CENTERS+:CENTERS]
-              | free0_kept[di*CENTERS+:CENTERS]);
+        if (row_of[db*MOD_PORTS+di])
           claim_lost[db] = claim_lost[db] | |dropped[di*CENTERS+:CENTERS];
-        end
       end
     end
   end
 
+  // Rows of urgent banks whose turn queue the first pass granted, mapped back
+  // to banks in the next cycle, so that stage a of the next slot already
+  // passes that queue. The mapping stays off the path from the pass.
+  reg [MOD_PORTS-1:0] kept_rows_reg;
   integer kb;
+  always @(posedge clk) begin
+    if (rst) begin
+      kept_rows_reg <= {MOD_PORTS{1'b0}};
+    end else if (load_b) begin
+      for (kb = 0; kb < MOD_PORTS; kb = kb + 1) begin
+        kept_rows_reg[kb] <= urgent_rows[kb] && |(pin0_kept[kb*CENTERS+:CENTERS]
+            | free0_kept[kb*CENTERS+:CENTERS]);
+      end
+    end else begin
+      kept_rows_reg <= {MOD_PORTS{1'b0}};
+    end
+  end
+
   always @(posedge clk) begin
     if (rst) begin
       claim_keep_reg <= {MOD_PORTS * CENTERS{1'b0}};
@@ -521,6 +534,17 @@ module flo_im_match #(
     end else if (load_b) begin
       row_of_reg <= row_of;
       rank_c_reg <= rank;
+    end
+  end
+
+  integer tb;
+  integer ti;
+  always @* begin
+    turn_kept = {MOD_PORTS{1'b0}};
+    for (tb = 0; tb < MOD_PORTS; tb = tb + 1) begin
+      for (ti = 0; ti < MOD_PORTS; ti = ti + 1) begin
+        if (row_of_reg[tb*MOD_PORTS+ti] && kept_rows_reg[ti]) turn_kept[tb] = 1'b1;
+      end
     end
   end
 
