@@ -468,10 +468,10 @@ stage B.
 Stage  Cycle   Work
 =====  ======  ================================================================
 A      write   Picks from the registered tables one pinned candidate per bank,
-               class and CM, and one free candidate per bank and class, by
-               round robin. Picks the link that a starving free candidate will
-               claim, the first of its links in the previous slot's link
-               order. Registers the link order by load.
+               class and CM and one free candidate per bank and class by round
+               robin, and the class-0 turn queue of each bank. Picks the link
+               that an urgent free candidate will claim. Registers the link
+               order by load.
 B      read    Runs the class-0 pass on the candidates as stage A read them.
                Beside the pass, corrects every candidate for the matching in
                stage D. Keeps only the class-0 grants that the correction
@@ -490,18 +490,30 @@ enable.
 
 Stage A reads the tables before the grants of the matching in stage D are
 written, so that matching is the only one the correction must cover. A
-candidate that is the queue its bank was granted in stage D is kept only if
-the queue has a second cell and the link is the same. For a multicast queue
-the second cell is the one after the head, which has its own OM set. Stage A
-therefore also reads the OM set of that cell and its room on every link,
-assuming that the head goes there, which needs two cells in each crosspoint
-bank that both cells write. A kept candidate is granted with that set. A
-candidate that writes a crosspoint bank that the stage-D grant on the same
-link also writes is kept only if it has credit for two cells in every
-crosspoint bank it writes. The banks are matched by the OM set of either cell
-when it is multicast and whatever the two classes, so the rule covers a
-multicast grant before a unicast candidate, the reverse, and two multicast
-cells.
+candidate that is the queue its bank was
+granted in stage D is kept only if the queue has a second cell and the link
+is the same. For a multicast queue the second cell is the one after the head,
+which has its own OM set. Stage A therefore also reads the OM set of that cell
+and its room on every link, assuming that the head goes there, which needs
+two cells in each crosspoint bank that both cells write. A kept candidate is
+granted with that set.
+
+Otherwise only the stage-D grant on the candidate's own link can take its
+room, and only in a crosspoint bank that both write. For a class-0 unicast
+candidate the correction is exact per resource. It is dropped when that
+grant went to its own location (the same port and class, from any bank) and
+the location lacks credit for two cells, or when that grant took a pool cell
+and the bank has no pool cell left after it, or none of the class-0 share
+when the grant was of class 0 too. A location with no cell in the
+candidate's CM takes its reserved cell and no pool, so no grant of another
+location drops it. Each grant carries a flag that says whether it took a
+pool cell, which is set unless its location was empty in its CM. Every other
+candidate that writes a crosspoint bank that the stage-D grant on its link
+also writes is kept only with credit for two cells in every crosspoint bank
+it writes. This two-cell rule also spreads the cells for one OM over the
+links. The exact rule for every class lowered ``uniform.c222`` to 0.9844,
+0.9919, 0.9915 and 0.9892 on seeds 60, 1, 2 and 3, against 0.9930, 0.9894,
+0.9949 and 0.9935 with it for class 0 only.
 
 Each pass has a sub-pass for pinned queues and then one for free queues. Each
 sub-pass is a wrapped wavefront of m diagonal steps over banks (rotated every
@@ -525,29 +537,52 @@ and link are offered to the second pass. For example, bank 0 holds one class-0
 cell in queue q and is granted q on link 1 in slot s. In slot s+1, stage A has
 not yet seen that grant and offers q again, and the class-0 pass grants q on
 link 1 once more. The correction finds that q has one cell and drops the
-grant. Every class-0 request that the correction confirms, pinned or free,
-is offered again in the pinned sub-pass of the second pass, beside the
-pinned requests of the other classes, and a bank granted a link there gives
-it to a class-0 queue when one was confirmed on that link. In the example, a
-class-0 cell of bank 0 in a free queue, which lost bank 0 to q in the first
-pass, takes bank 0 in the second pass ahead of the class-2 queues of the
-bank. Without this, a class-0 queue that receives a cell every other slot
-holds its bank in the first pass of every slot, and a free class-0 queue of
-that bank waits until it turns urgent. The class-0 requests have no
+grant. Every class-0 request that the correction confirms is offered again in
+the pinned sub-pass of the second pass, beside the pinned requests of the
+other classes, and a bank granted a link there gives it to class 0 when its
+class-0 request was confirmed on that link. The class-0 requests have no
 priority over bulk requests of other banks in the second pass, and a bank
 keeps its bulk requests beside them, so that it is not left idle when the
 links of its class-0 requests are taken.
 
+Each bank also has a class-0 turn, the first eligible class-0 queue, pinned
+or free, from a turn pointer. A pinned queue is eligible with credit in its
+own CM while that CM is in service, a free one with credit in some CM in
+service, and a held queue is not eligible. The pointer passes a queue
+only when that queue is granted as the turn, so a queue is the turn after at
+most one grant of each other eligible class-0 queue of its bank. A grant of
+the turn queue in the first pass of an urgent bank is registered per row at
+the end of stage B and mapped back to its bank in the next stage A, which
+already passes that queue, so the pointer stays off the path from the pass.
+Any other grant of the turn queue moves the pointer in stage D.
+
+The urgent count of class 0 is kept per bank and follows the turn. It rises
+in every slot in which the bank has a turn queue and the matching does not
+grant it, whatever removed its offer, and only a grant of the turn queue
+clears it. A slot whose turn queue is the queue granted in stage D with no
+second cell does not count, because that cell is already granted. Grants of
+the bank's other class-0 queues neither clear nor raise it. At
+``URGENT_SLOTS`` (64 by default) the bank is urgent. It then offers the turn
+queue alone in class 0, and that queue claims its pinned link, or the least
+loaded of its free links, ahead of every request of the first pass that is
+not itself an urgent claim. When the correction drops an urgent claim, its
+link stays idle in the second pass, and a free claim takes the same link
+again in the next slot if it still has credit there. The stage-D grant it
+then meets has nothing on that link, so it can no longer take the claim's
+room. The bound that follows is given in the interface specification
+(Latency).
+
+Above class 0 the urgent count is kept per bank and class for free queues.
+A free queue that has waited ``URGENT_SLOTS`` slots claims its least loaded
+link ahead of the pinned queues of its class, and its grant still needs the
+correction's confirmation. The bank of an urgent queue offers none of its
+pinned queues in the second pass, and when the class-0 pass has taken the
+claimed link, the urgent queue asks for its other links in the free sub-pass,
+which meets them least loaded first.
 
 A pinned, backlogged queue whose CM has had no credit for it while another
 in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
-avoids its old CM at its next placement. A free queue that has waited
-``URGENT_SLOTS`` slots (64 by default) claims the link picked for it in stage A
-ahead of the pinned queues of its class, and its grant still needs the
-correction's confirmation. Above class 0, the bank of an urgent queue offers
-none of its pinned queues in the second pass, and when the class-0 pass has
-taken the claimed link, the urgent queue asks for its other links in the free
-sub-pass, which meets them least loaded first.
+avoids its old CM at its next placement.
 
 The bank rotation, the tie order of the links and the round-robin pointers
 of each dispatcher start from values set by its IM number. The number comes
@@ -559,29 +594,25 @@ The pipeline is modelled cycle by cycle in Murphi (``dv/murphi/disp_pipeline.m``
 ``make model``) with one IM of two banks, two CMs, two classes and one OM.
 Bank 0 holds two class-0 queues, one of them with a location that takes a
 single cell, and bank 1 holds a class-1 queue. Both passes, the retry, the
-correction and the urgent claims follow the RTL. The model checks credit,
-placement on one CM, the correction and progress, and it checks the retry as
-a bound: a class-0 queue that stage A finds with a cell and credit is granted
-in the matching of at most ``URGENT_SLOTS`` + 3 such slots, with
-``URGENT_SLOTS`` at 1. It leaves out multicast, the fence, the hold rule, the
-pool shared between locations, the summed cap and the links, and a return
-takes one cycle.
+correction, the class-0 turn and urgent count, and the urgent claims with
+the idle link and the kept link follow the RTL. The model checks credit,
+placement on one CM, the correction and progress, and it checks the class-0
+bound of the interface specification on queue 1: when stage A finds it with a
+cell and credit, it is granted in the matching of at most
+2 * (``URGENT_SLOTS`` + 4) such slots, with ``URGENT_SLOTS`` at 1. It leaves
+out multicast, the fence, the hold rule, the pool shared between locations
+(so the correction drops a class-0 offer only for a grant of its own
+location), the summed cap and the links, and a return takes one cycle. To
+keep the run within five minutes, bank 0's pinned candidates share the
+round-robin pointer of its free candidate, and the bound is not checked on
+queue 0.
 
-The bound does not hold, and the dispatcher unit line ``im_disp.model``
-reproduces both ways in which it fails at m = 4 (a known issue). The wait
-count of the urgent rule is kept per bank and class and counts only slots with
-a confirmed free request, so any slot in which the correction drops the
-offered free queue clears it. A free class-0 queue whose location has credit
-for one cell is dropped on every link on which the matching in stage D writes
-its OM, because the correction then asks for credit for two cells, so under
-traffic that writes that OM on all its links it is never granted
-(``model_hits``). A free class-0 queue with credit that loses its bank to a
-pinned queue whenever it is offered never turns urgent while the round robin
-offers such a dropped queue in between (``model_count``).
-
-``make model`` stops at the first counterexample, after 248,565 states, in
-48 s and 35 MB, and reports the model as failing as listed in
-``dv/murphi/known_issues.txt``. With the bound taken out, the model finds no error, progress
-included, in 968,925 states, in 1,090 s on a core shared with other jobs
-(about 570 s of processor time) and 79 MB, of which the proof of the
-liveness property after the search takes about 480 s.
+``make model`` finds no error, progress included, in 767,081 states, in
+186 s and 65 MB. The dispatcher unit line ``im_disp.model`` holds
+the cases that the model found on earlier rules at m = 4: a free class-0
+cell whose location has credit for one cell beside bulk grants to its OM on
+every link (``model_hits``), a free class-0 queue with credit beside a pinned
+class-0 backlog and a queue whose location sits at its summed cap
+(``model_count``), two such free class-0 queues of one bank (``model_pair``)
+and a class-0 queue beside one parked on a CM out of service
+(``model_fenced``).

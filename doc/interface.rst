@@ -321,6 +321,20 @@ leaves its output port at most 32 cycles after its first beat was accepted,
 counted from that accepting cycle to the cycle in which the output's first
 beat is first offered.
 
+Under load, a class-0 unicast queue of a module input is eligible in a slot
+when it holds a cell and its location has credit for it at a center module in
+service, the queue's own module while it has cells in one. A queue that is
+eligible in consecutive slots is granted in the matching of at most
+``(k + 1) * (URGENT_SLOTS + 4) + k`` of them, pinned or free, where k is the
+number of other class-0 queues of the same module input that hold cells in
+that time and ``URGENT_SLOTS`` is 64. With no other class-0 queue of its input
+waiting this is 68 slots, and each other one adds 69. The cell is read from
+the IM buffer one slot after its grant. A slot in which the queue is not
+eligible, for example because its location has no credit, starts the count
+again. The bound is proved at C(2,2,2) with one other class-0 queue and
+``URGENT_SLOTS`` at 1 (``doc/formal.rst``, Progress), and checked in
+simulation by ``flo_im_disp_wait`` in the lines run with ``+disp_bound``.
+
 Multicast
 ---------
 

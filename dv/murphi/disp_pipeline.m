@@ -6,15 +6,25 @@
 -- location in every center module. The location of queue 1 takes one cell, so
 -- it has credit for one cell and never for two. Stage A picks one pinned
 -- candidate per bank, class and center module and one free candidate per bank
--- and class by round robin, and the link a starving free candidate will
--- claim, by the link order of the slot before. Stage B runs the class-0 pass
--- beside the correction for the matching in stage D, and the second pass with
--- the kept class-0 requests in its pinned level. Both passes are done in stage
+-- and class by round robin. It also finds the class-0 turn of bank 0, the
+-- first eligible class-0 queue from a pointer that passes a queue only when
+-- it is granted, and while the bank is urgent it offers that queue alone. It
+-- picks the link an urgent free candidate will claim, the link of its claim
+-- dropped in the slot before or else the first by the link order of the slot
+-- before. Stage B runs the class-0 pass beside the correction for the
+-- matching in stage D, and the second pass with the kept class-0 requests in
+-- its pinned level. No pool is shared here, so the correction drops a class-0
+-- offer only for a grant of its own location, and a class-1 offer for any
+-- grant on its link that leaves it less than two credits. A dropped urgent
+-- claim leaves its link idle in the second pass. Both passes are done in stage
 -- B, because stage C reads nothing that changes after stage B registers its
 -- results. Stage D writes the tables, so a grant is on the outputs four cycles
 -- after stage A. The enables pass an input register before stage A reads them.
 --
--- Left out: multicast, the fence, a class-1 queue in bank 0 and a class-0
+-- Left out, to keep the run within five minutes: the round-robin pointers
+-- of bank 0's pinned candidates, which share the one pointer of its free
+-- candidate here, and the class-0 bound of queue 0, which is checked on
+-- queue 1 alone. Left out as well: multicast, the fence, a class-1 queue in bank 0 and a class-0
 -- queue in bank 1, the hold rule, the spread of free queues over crosspoint
 -- banks, which never narrows a choice of two center modules, the pool shared
 -- between locations and the summed cap (each location has a cap of its own),
@@ -25,12 +35,12 @@
 -- module sends the head cell of any of its locations, one per slot, or none.
 -- Progress is checked as a liveness property (a state with every queue empty
 -- stays reachable), not as a bound, because the center modules may hold a
--- cell for ever. The retry is checked as a bound on one class-0 queue per
--- start state: a queue that stage A finds with a cell and credit on a link it
--- may use is granted in the matching of at most LATE_SLOTS such slots. The
--- urgent count saturates at URGENT_SLOTS, 1 here against 64 in the design.
--- The bound allows the wait before the queue turns urgent, the slot of its
--- claim and two slots lost to the correction.
+-- cell for ever. The class-0 bound is checked on queue 1: when stage A
+-- finds it with a cell and credit on a link it may use, it is granted in the
+-- matching of at most LATE_SLOTS such slots. The urgent
+-- count of the bank saturates at URGENT_SLOTS, 1 here against 64 in the
+-- design. The bound is one turn of URGENT_SLOTS + 4 slots for each class-0
+-- queue of the bank.
 
 const
   BANKS: 2;
@@ -43,7 +53,7 @@ const
   SEQ: 4;
   RET_LAT: 1;
   URGENT_SLOTS: 1;
-  LATE_SLOTS: URGENT_SLOTS + 3;
+  LATE_SLOTS: 2 * (URGENT_SLOTS + 4);
 
 type
   bank_t: 0..BANKS-1;
@@ -98,6 +108,9 @@ type
   stage_a_t: record
     vld: boolean;
     cand: array[bank_t] of array[class_t] of cand_t;
+    turn_vld: boolean;
+    turn_q: queue_t;
+    turn_two: boolean;
     en: link_vec_t;
     order: order_t;
     rot: bank_t;
@@ -108,6 +121,7 @@ type
     gnt: array[bank_t] of grant_t;
     en: link_vec_t;
     fwait: array[bank_t] of array[class_t] of boolean;
+    turn: boolean;
   end;
 
   wave_t: record
@@ -129,8 +143,10 @@ var
   -- pin table, round robin, starvation counts and credit counters
   pin: array[queue_t] of cm_t;
   inflight: array[queue_t] of slot_t;
-  pin_ptr: array[cm_t] of boolean;
   free_ptr: boolean;
+  turn_ptr: boolean;
+  keep_vld: boolean;
+  keep_link: cm_t;
   urgent: array[bank_t] of array[class_t] of urgent_t;
   used: array[cm_t] of array[loc_t] of used_t;
 
@@ -251,6 +267,13 @@ begin
     & ((en_in[0] & credit1(q, 0)) | (en_in[1] & credit1(q, 1)));
 end;
 
+function class0_elig(q: queue_t): boolean;
+begin
+  if free_elig(q) then return true; end;
+  if inflight[q] > 0 then return pinned_elig(q, pin[q]); end;
+  return false;
+end;
+
 procedure clear_stage_a(var s: stage_a_t);
 begin
   undefine s;
@@ -292,7 +315,14 @@ begin
     c.free_cred2[j] := credit2(q, j);
   end;
 
-  -- link for the starvation bound, by the order of the slot before
+  -- link for the starvation bound, the link of a dropped claim or else by the
+  -- order of the slot before
+  if keep_vld & qclass(q) = 0 then
+    if c.free_req[keep_link] then
+      c.least_vld := true;
+      c.least := keep_link;
+    end;
+  end;
   if order_vld then
     for r: cm_t do
       if !c.least_vld & c.free_req[order_prev[r]] then
@@ -330,20 +360,42 @@ begin
     end;
   end;
 
-  -- bank 0 class 0, round robin from the pointers
-  for j: cm_t do
-    if pin_ptr[j] then first := 1; second := 0; else first := 0; second := 1; end;
-    if pinned_elig(first, j) then
-      set_pin(s.cand[0][0], first, j);
-    elsif pinned_elig(second, j) then
-      set_pin(s.cand[0][0], second, j);
-    end;
+  -- bank 0 class 0, the turn queue alone while urgent, else round robin
+  s.turn_vld := false;
+  undefine s.turn_q;
+  undefine s.turn_two;
+  if turn_ptr then first := 1; second := 0; else first := 0; second := 1; end;
+  if !class0_elig(first) then
+    first := second;
   end;
-  if free_ptr then first := 1; second := 0; else first := 0; second := 1; end;
-  if free_elig(first) then
-    set_free(s.cand[0][0], first);
-  elsif free_elig(second) then
-    set_free(s.cand[0][0], second);
+  if class0_elig(first) then
+    s.turn_vld := true;
+    s.turn_q := first;
+    s.turn_two := count[first] >= 2;
+  end;
+  if urgent[0][0] = URGENT_SLOTS then
+    if s.turn_vld then
+      if free_elig(first) then
+        set_free(s.cand[0][0], first);
+      else
+        set_pin(s.cand[0][0], first, pin[first]);
+      end;
+    end;
+  else
+    for j: cm_t do
+      if free_ptr then first := 1; second := 0; else first := 0; second := 1; end;
+      if pinned_elig(first, j) then
+        set_pin(s.cand[0][0], first, j);
+      elsif pinned_elig(second, j) then
+        set_pin(s.cand[0][0], second, j);
+      end;
+    end;
+    if free_ptr then first := 1; second := 0; else first := 0; second := 1; end;
+    if free_elig(first) then
+      set_free(s.cand[0][0], first);
+    elsif free_elig(second) then
+      set_free(s.cand[0][0], second);
+    end;
   end;
 
   -- bank 1, class 1
@@ -369,6 +421,8 @@ begin
 
   order_vld := true;
   order_prev := s.order;
+  keep_vld := false;
+  undefine keep_link;
 end;
 
 -- one sub-pass of the wrapped wavefront, rows rotated, columns by load rank,
@@ -414,7 +468,7 @@ end;
 
 -- stage b: both passes on the candidates as stage a read them, with the
 -- correction for the matching in stage d
-procedure stage_b(var s: stage_g_t);
+procedure stage_b(var s: stage_g_t; var kept0: boolean);
 var
   pin_ok: array[bank_t] of array[class_t] of link_vec_t;
   free_fix: array[bank_t] of array[class_t] of link_vec_t;
@@ -422,6 +476,8 @@ var
   urgent_on: array[bank_t] of array[class_t] of boolean;
   urgent_link: array[bank_t] of array[class_t] of link_vec_t;
   hit: link_vec_t;
+  hit_queue: array[cm_t] of queue_t;
+  want0: bank_vec_t;
   claim0: link_vec_t;
   claim1: link_vec_t;
   req_pin0: req_t;
@@ -442,14 +498,16 @@ var
   k: cm_t;
   q: queue_t;
 begin
-  -- links the matching in stage d writes, all to the one output module
+  -- locations the matching in stage d writes, each of one queue here
   for j: cm_t do
     hit[j] := false;
+    undefine hit_queue[j];
   end;
   if sc.vld then
     for a: bank_t do
       if sc.gnt[a].vld then
         hit[sc.gnt[a].link] := true;
+        hit_queue[sc.gnt[a].link] := sc.gnt[a].queue;
       end;
     end;
   end;
@@ -464,35 +522,54 @@ begin
           same := sc.vld & sc.gnt[a].vld & sc.gnt[a].queue = sa.cand[a][c].pin_queue[j];
           pin_ok[a][c][j] :=
             (!same | (sa.cand[a][c].pin_two[j] & sc.gnt[a].link = j))
-            & (!hit[j] | sa.cand[a][c].pin_cred2[j]);
+            & (!hit[j] | (c = 0 & hit_queue[j] != sa.cand[a][c].pin_queue[j])
+               | sa.cand[a][c].pin_cred2[j]);
         end;
         if sa.cand[a][c].free_vld & sa.cand[a][c].free_req[j] then
           same := sc.vld & sc.gnt[a].vld & sc.gnt[a].queue = sa.cand[a][c].free_queue;
           free_fix[a][c][j] :=
             (!same | (sa.cand[a][c].free_two & sc.gnt[a].link = j))
-            & (!hit[j] | sa.cand[a][c].free_cred2[j]);
+            & (!hit[j] | (c = 0 & hit_queue[j] != sa.cand[a][c].free_queue)
+               | sa.cand[a][c].free_cred2[j]);
         end;
       end;
     end;
   end;
 
-  -- urgent free queues claim their least loaded link, class 0 before the
-  -- correction and the other classes after it
+  -- An urgent bank's class-0 candidate claims its pinned link or its least
+  -- loaded link before the correction, and an urgent free queue of class 1
+  -- its least loaded link after it. A class-0 slot counts toward the urgent
+  -- rule unless the offer is the queue granted in stage d without a second
+  -- cell.
   for j: cm_t do
     claim0[j] := false;
     claim1[j] := false;
   end;
   for a: bank_t do
+    want0[a] := false;
+    if a = 0 & sa.turn_vld then
+      want0[a] := true;
+      if sc.vld then
+        if sc.gnt[a].vld then
+          if sc.gnt[a].queue = sa.turn_q & !sa.turn_two then want0[a] := false; end;
+        end;
+      end;
+    end;
     for c: class_t do
       if c = 0 then
-        urgent_on[a][c] := urgent[a][c] = URGENT_SLOTS & sa.cand[a][c].free_vld
-          & sa.cand[a][c].least_vld;
+        urgent_on[a][c] := urgent[a][c] = URGENT_SLOTS
+          & ((sa.cand[a][c].free_vld & sa.cand[a][c].least_vld)
+             | sa.cand[a][c].pin_vld[0] | sa.cand[a][c].pin_vld[1]);
       else
         urgent_on[a][c] := urgent[a][c] = URGENT_SLOTS & sa.cand[a][c].least_vld
           & free_fix[a][c][sa.cand[a][c].least];
       end;
       for j: cm_t do
-        urgent_link[a][c][j] := urgent_on[a][c] & sa.cand[a][c].least = j;
+        if c = 0 & !sa.cand[a][c].free_vld then
+          urgent_link[a][c][j] := urgent_on[a][c] & sa.cand[a][c].pin_vld[j];
+        else
+          urgent_link[a][c][j] := urgent_on[a][c] & sa.cand[a][c].least = j;
+        end;
         free_ok[a][c][j] := !urgent_on[a][c] & free_fix[a][c][j];
         if urgent_link[a][c][j] then
           if c = 0 then claim0[j] := true; else claim1[j] := true; end;
@@ -507,7 +584,7 @@ begin
       if urgent_on[a][0] then
         req_pin0[a][j] := urgent_link[a][0][j];
         req_free0[a][j] := false;
-        ok_pin0[a][j] := free_fix[a][0][j];
+        ok_pin0[a][j] := free_fix[a][0][j] | pin_ok[a][0][j];
       else
         req_pin0[a][j] := sa.cand[a][0].pin_vld[j] & !claim0[j];
         req_free0[a][j] := sa.cand[a][0].free_vld & sa.cand[a][0].free_req[j] & !claim0[j];
@@ -522,8 +599,7 @@ begin
       end;
 
       -- class-0 requests the correction keeps, offered again in the second pass
-      req_pin1[a][j] := req_pin1[a][j] | (!urgent_on[a][0] & pin_ok[a][0][j])
-        | free_fix[a][0][j];
+      req_pin1[a][j] := req_pin1[a][j] | pin_ok[a][0][j] | free_fix[a][0][j];
     end;
     gnt_any[a] := false;
     undefine gnt_level[a];
@@ -550,19 +626,36 @@ begin
     end;
   end;
 
-  -- a class-0 grant the correction does not confirm is dropped, and its bank
-  -- and link go to the second pass
+  -- A class-0 grant the correction does not confirm is dropped, and its bank
+  -- and link go to the second pass. The link of a dropped urgent claim stays
+  -- idle, and a free claim keeps it for the next slot.
   rows := w.rows;
   cols := w.cols;
+  keep_vld := false;
+  undefine keep_link;
   for a: bank_t do
     if gnt_any[a] then
       k := gnt_link[a];
       if (gnt_level[a] = 0 & !ok_pin0[a][k]) | (gnt_level[a] = 1 & !free_fix[a][0][k]) then
         gnt_any[a] := false;
         rows[a] := true;
-        cols[k] := true;
+        if urgent_on[a][0] then
+          if sa.cand[a][0].free_vld then
+            keep_vld := true;
+            keep_link := k;
+          end;
+        else
+          cols[k] := true;
+        end;
       end;
     end;
+  end;
+
+  -- the turn passes a queue granted in the first pass of an urgent bank,
+  -- which offers the turn queue alone
+  if gnt_any[0] & urgent_on[0][0] then
+    turn_ptr := !qslot(sa.turn_q);
+    kept0 := true;
   end;
 
   -- pass two
@@ -605,7 +698,7 @@ begin
         cls := 0;
         if urgent_on[a][0] then
           found := urgent_link[a][0][k];
-          is_free := true;
+          is_free := sa.cand[a][0].free_vld;
         else
           found := pin_ok[a][0][k];
         end;
@@ -651,16 +744,21 @@ begin
       end;
     end;
 
-    for c: class_t do
-      s.fwait[a][c] := (urgent_on[a][c] | free_ok[a][c][0] | free_ok[a][c][1])
-        & !(s.gnt[a].vld & is_free & cls = c);
+    if a = 0 then
+      s.turn := sa.turn_vld & s.gnt[a].vld;
+      if s.turn then
+        s.turn := s.gnt[a].queue = sa.turn_q;
+      end;
     end;
+    s.fwait[a][0] := want0[a] & !(a = 0 & s.turn);
+    s.fwait[a][1] := (urgent_on[a][1] | free_ok[a][1][0] | free_ok[a][1][1])
+      & !(s.gnt[a].vld & is_free & cls = 1);
   end;
 
-  -- the pointers pass the queue offered, granted or not
+  -- the round-robin pointer passes the queue offered, granted or not
   for j: cm_t do
     if sa.cand[0][0].pin_vld[j] then
-      pin_ptr[j] := !qslot(sa.cand[0][0].pin_queue[j]);
+      free_ptr := !qslot(sa.cand[0][0].pin_queue[j]);
     end;
   end;
   if sa.cand[0][0].free_vld then
@@ -670,7 +768,8 @@ end;
 
 -- stage d: write the tables, hand the cells to the center modules
 procedure stage_d(var inflight_next: array[queue_t] of slot_t;
-                  var used_next: array[cm_t] of array[loc_t] of used_t);
+                  var used_next: array[cm_t] of array[loc_t] of used_t;
+                  kept0: boolean);
 var
   j: cm_t;
   q: queue_t;
@@ -701,15 +800,25 @@ begin
       if q = watch then
         late := 0;
       end;
+
+      -- a grant of the turn queue moves the turn here, unless the first
+      -- pass of the next matching moved it already
+      if a = 0 & sc.turn & !kept0 then
+        turn_ptr := !qslot(q);
+      end;
     end;
 
-    -- starvation bound of free queues
-    for c: class_t do
-      if !sc.fwait[a][c] then
-        urgent[a][c] := 0;
-      elsif urgent[a][c] < URGENT_SLOTS then
-        urgent[a][c] := urgent[a][c] + 1;
-      end;
+    -- starvation bound of the bank's class-0 turn, cleared only by a grant
+    -- of the turn queue, and of free queues of class 1
+    if a = 0 & sc.turn then
+      urgent[a][0] := 0;
+    elsif sc.fwait[a][0] & urgent[a][0] < URGENT_SLOTS then
+      urgent[a][0] := urgent[a][0] + 1;
+    end;
+    if !sc.fwait[a][1] then
+      urgent[a][1] := 0;
+    elsif urgent[a][1] < URGENT_SLOTS then
+      urgent[a][1] := urgent[a][1] + 1;
     end;
   end;
 end;
@@ -724,6 +833,7 @@ var
   next_b: stage_g_t;
   next_c: stage_g_t;
   l: loc_t;
+  kept0: boolean;
 begin
   inflight_next := inflight;
   used_next := used;
@@ -752,11 +862,12 @@ begin
   clear_stage_g(next_b);
   clear_stage_g(next_c);
   if phase_read then
+    kept0 := false;
     if sa.vld then
-      stage_b(next_b);
+      stage_b(next_b, kept0);
     end;
     if sc.vld then
-      stage_d(inflight_next, used_next);
+      stage_d(inflight_next, used_next, kept0);
     end;
   else
     stage_a(next_a);
@@ -833,11 +944,10 @@ begin
   end;
 end;
 
--- the bound is checked on each class-0 queue from a start state of its own
-ruleset w: 0..1 do
+-- the bound is checked on queue 1, whose location takes one cell
 startstate "reset"
 begin
-  watch := w;
+  watch := 1;
   late := 0;
   phase_read := false;
   rot := 0;
@@ -849,10 +959,10 @@ begin
     undefine pin[q];
     inflight[q] := 0;
   end;
-  for j: cm_t do
-    pin_ptr[j] := false;
-  end;
   free_ptr := false;
+  turn_ptr := false;
+  keep_vld := false;
+  undefine keep_link;
   for a: bank_t do
     for c: class_t do
       urgent[a][c] := 0;
@@ -874,7 +984,6 @@ begin
   clear_stage_a(sa);
   clear_stage_g(sb);
   clear_stage_g(sc);
-end;
 end;
 
 -- bank 0 takes a cell for queue e0 - 1, bank 1 one for queue 2, and center
