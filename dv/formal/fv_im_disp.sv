@@ -21,7 +21,8 @@ module fv_im_disp #(
     input logic [8:0] loc_cap_choice,
     input logic [CLASSES*9-1:0] class_cap_choice,
     input logic [$clog2(MOD_PORTS)-1:0] bank_choice,
-    input logic [$clog2(MOD_PORTS*MODULES)-1:0] port_choice
+    input logic [$clog2(MOD_PORTS*MODULES)-1:0] port_choice,
+    input logic [$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] other_choice
 );
 
   `include "flo_defs.vh"
@@ -558,24 +559,29 @@ module fv_im_disp #(
   // A class-0 unicast queue of the watched bank, chosen in reset, is
   // eligible in a slot when stage a finds it with a cell and credit for one
   // cell at a module in service, its pinned module if it has copies in
-  // flight. The bound is URGENT_SLOTS + 3 eligible slots in a row to the
-  // matching that grants it, and one more stage-a slot before the take.
+  // flight. One other class-0 queue of the bank, also chosen in reset, may
+  // hold cells, and the bound of the interface specification with k = 1 is
+  // two turns of URGENT_SLOTS + 4 eligible slots and one more to the matching
+  // that grants it, and one more stage-a slot before the take. The other bank
+  // is not restricted.
   logic [$clog2(MOD_PORTS)-1:0] bank;
   logic [$clog2(MOD_PORTS*MODULES)-1:0] port;
+  logic [QUEUE_W-1:0] other;
   always_ff @(posedge clk) begin
     if (reset_cycles == 2'd0) begin
-      bank <= bank_choice;
-      port <= port_choice;
+      bank  <= bank_choice;
+      port  <= port_choice;
+      other <= other_choice;
     end
   end
 
-  localparam int BOUND = URGENT + 3 + 1 + SLACK;
+  localparam int BOUND = 2 * (URGENT + 4) + 1 + 1 + SLACK;
   logic [QUEUE_W-1:0] queue;
   logic inflight;
   logic credit;
   logic eligible;
   logic taken;
-  logic [4:0] waited;
+  logic [5:0] waited;
 
   assign queue = QUEUE_W'(port * CLASSES);
   always_comb begin
@@ -594,21 +600,26 @@ module fv_im_disp #(
   assign taken = u_disp.take_vld[bank] && u_disp.take_queue[bank*QUEUE_W+:QUEUE_W] == queue;
 
   // the same count for a pinned queue alone
-  logic [4:0] waited_pinned;
+  logic [5:0] waited_pinned;
 
   always_ff @(posedge clk) begin
     if (rst || taken) begin
       waited <= '0;
       waited_pinned <= '0;
     end else if (u_disp.load_a) begin
-      waited <= eligible ? waited + 5'd1 : '0;
-      waited_pinned <= eligible && inflight ? waited_pinned + 5'd1 : '0;
+      waited <= eligible ? waited + 6'd1 : '0;
+      waited_pinned <= eligible && inflight ? waited_pinned + 6'd1 : '0;
     end
   end
 
   always_comb begin
     if (!rst) begin
       assume (cm_enable == '1);
+      assume (other < QUEUES && other % CLASSES == 0);
+      for (int a = 0; a < MOD_PORTS; a++) begin
+        automatic logic [QUEUE_W-1:0] q = enq_queue[a*QUEUE_W+:QUEUE_W];
+        if (enq_vld[a] && a == bank && q % CLASSES == 0) assume (q == queue || q == other);
+      end
       if (PINNED_ONLY) a_class0_pinned : assert (waited_pinned <= BOUND);
       else a_class0_bound : assert (waited <= BOUND);
       c_waiting : cover (waited == BOUND);

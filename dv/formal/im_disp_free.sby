@@ -1,7 +1,7 @@
 [options]
 mode bmc
-depth 18
-timeout 300
+depth 32
+timeout 1800
 
 [engines]
 smtbmc yices
