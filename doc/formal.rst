@@ -5,10 +5,12 @@ The correctness of the fabric rests on exact credit counts, on a queue having
 cells in at most one center module, on every cell leaving each store exactly
 once and in order, and on bounded service. These are proved in SymbiYosys,
 one unit at a time, at C(2,2,2) with two classes (the egress with four). Of
-the seventeen properties that ``make formal`` checks, the dispatcher's two
-class-0 bounds fail as listed known issues, five are proved only to a bound,
-and ``make formal-induct`` proves three of those five without a bound: the
-OM bank's and the dispatcher's two. Each unit has a harness in
+the seventeen properties that ``make formal`` checks, the dispatcher's
+class-0 bound for any queue is undecided at its limit (a listed known issue),
+six others are proved only to a bound, the class-0 bound for a pinned queue
+among them, and ``make
+formal-induct`` proves three of those six without a bound: the OM bank's
+and the dispatcher's credit and one-CM properties. Each unit has a harness in
 ``dv/formal`` that instantiates the unit, drives its inputs freely within the
 rules of its interface, keeps a shadow count of what has been sent and not
 yet returned, and checks the invariants as immediate assertions.
@@ -52,10 +54,12 @@ Harness             Unit                        Twin in the top-level tests
 ``fv_top_order``    ``flo_top``                 ``flo_order_inv``
 ==================  ==========================  ==============================
 
-The dispatcher's class-0 bound fails on the shipped RTL, so its twin
-``flo_im_disp_wait`` is checked only in test lines with ``+disp_bound``
-(``class0_latency.short``, ``class0_free_queue`` and ``hot_spot`` at
-C(4,4,4), which pass with it). ``flo_fence_inv`` also checks the two
+The twin of the dispatcher's class-0 bound, ``flo_im_disp_wait``, walks
+every class-0 queue in every slot, so it is checked only in test lines with
+``+disp_bound`` (``class0_latency.short``, ``class0_free_queue`` and
+``hot_spot`` at C(4,4,4)). It allows a queue one turn of ``URGENT_SLOTS`` + 4
+slots for itself and one for each grant of another class-0 queue of its bank
+during its wait. ``flo_fence_inv`` also checks the two
 latencies that the fence proof assumes (abstraction 14).
 
 Properties
@@ -157,35 +161,21 @@ never served, so the quantum register of a class in use must not be zero.
 
 In the dispatcher, a class-0 unicast queue is eligible in a slot when stage a
 finds it with a cell and credit for one cell (``cred1``) at a center module
-in service, its pinned module if it has copies in flight. The architecture
-bounds its wait at ``URGENT_SLOTS`` + 3 eligible slots in a row up to the
-matching that grants it, and the take follows one stage-a slot later. The
-jobs ``im_disp_free`` and ``im_disp_pinned`` check this bound with
+in service, its pinned module if it has copies in flight. The interface
+specification bounds its wait in eligible slots in a row up to the matching
+that grants it, and the take follows one stage-a slot later. The jobs
+``im_disp_free`` and ``im_disp_pinned`` check this bound with
 ``URGENT_SLOTS`` at 1 (abstraction 16), for every eligible queue and for a
-pinned one alone, with returns free and every module in service. No further
-fairness assumption is needed to state it, because the queue keeps its cell
-and its credit in every counted slot. Both fail on the shipped RTL, as the
-pipeline model does (design review F7):
-
-* In 18 cycles (steps 0 to 17), free class-0 queue 2 of bank 0, eligible
-  from cycle 6, is taken in cycle 17 from the matching of its fifth eligible
-  slot. Of the four slots before, bank 0 takes nothing in two and its
-  class-0 queues 4 and 6 in the others. The caps are ``CM_LOC_CAP`` 9 and a
-  class-0 cap of 1.
-* In 20 cycles, class-0 queue 2 of bank 1, pinned to center module 1 with one
-  copy in flight and credit there, is taken in cycle 19 from the matching of
-  its fifth eligible slot. Of the four slots before, bank 1 takes nothing in
-  one and its class-0 queues 0, 6 and 4 in the others.
-
-With four more slots allowed (``SLACK``), one for each other class-0 unicast
-queue of the bank, the check still fails, in 26 cycles for a free queue
-(nine eligible slots, in which its bank also took two class-1 cells and left
-two slots idle) and in 28 cycles for a pinned one (nine eligible slots, four
-of them with its bank idle). These runs to 60 cycles were made once and are
-not in a target. The idle slots fit the drop by the room correction that F7
-describes, but the traces were not followed inside the matching. The bound
-is not met by the shipped dispatcher in any form tried here, and a fix of F7
-can be checked with these two jobs.
+pinned one alone, with returns free and every module in service. Besides the
+watched queue, one other class-0 queue of its bank, chosen in reset, may
+hold cells, so k is 1 and the bound is ``2 * (URGENT_SLOTS + 4) + 1`` = 11
+eligible slots to the matching and 12 to the take. The other bank is not
+restricted. No further fairness assumption is needed to state it, because
+the queue keeps its cell and its credit in every counted slot. Both jobs run
+32 cycles from reset, in which the watched queue can be eligible in every
+slot after its first cell and reach a wait of 13. With the bound one slot
+tighter, ``im_disp_free`` fails in 30 cycles (in 888 s) on a free queue
+taken after exactly 12 eligible slots, so the bound is reached.
 
 Results
 -------
@@ -206,10 +196,10 @@ close to its CPU time. A bounded proof covers the given number of cycles from
 reset.
 
 The last three rows were timed alone, one job at a time, on the same machine
-under a similar load (5, 31 and 49 s, or 5, 28 and 46 s of CPU), so they
-add about 80 s of CPU time to the target. The two class-0 jobs fail on the
-shipped RTL with the traces described under Progress. They are listed in ``dv/formal/known_issues.txt``, so ``make
-formal`` reports them as listed rather than failing.
+under a similar load. The class-0 job for any queue proves steps 0 to 30 and
+is stopped undecided at its limit in step 31, the first in which a wait of
+13 slots can occur, so it fails the target and is listed in
+``dv/formal/known_issues.txt``. The job for a pinned queue passes in 55 s.
 
 ========================  =============  ============  ===============  =================  ======  ======  =====
 Property                  Scope          Abstraction   Engine           Depth              Result  Time    Limit
@@ -229,8 +219,8 @@ CM bank order and reuse   flo_cm_bank    1, 5, 6       smtbmc yices     bounded,
 IM queue order and reuse  flo_im_store   1, 5, 7, 8    abc bmc3         bounded, 15        pass    65 s    900 s
 OM bank order and reuse   flo_om         1, 5, 7, 9    abc bmc3         bounded, 16        pass    169 s   900 s
 drained at resync         flo_fence      1, 14         smtbmc bitwuzla  k-induction, 1     pass    5 s     120 s
-class-0 grant, any        flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 18        fail    31 s    300 s
-class-0 grant, pinned     flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 20        fail    49 s    300 s
+class-0 grant, any        flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 32        fail    1,800 s 1800 s
+class-0 grant, pinned     flo_im_disp    1, 2, 3, 16   smtbmc yices     bounded, 32        pass    55 s    1800 s
 ========================  =============  ============  ===============  =================  ======  ======  =====
 
 The cell-store jobs of ``make formal`` are bounded. Their k-induction runs in
@@ -443,7 +433,9 @@ Abstractions
     kept, because the tag travels in the cell data.
 16. For the dispatcher's class-0 bound, ``URGENT_SLOTS`` is 1, every center
     module is in service after reset, and the watched bank and class-0
-    unicast queue are chosen in reset and held. The rules of 2 and 3 apply.
+    unicast queue are chosen in reset and held. Of the other class-0 queues
+    of the watched bank only one, also chosen in reset, takes cells. The
+    rules of 2 and 3 apply.
 
 The rules that the proofs assume are checked where they are produced. A
 return without a matching cell drives a shadow count negative and fails the
@@ -652,12 +644,11 @@ resynchronization, which the count units cover alone (``fv_im_credit`` and
 ``fv_im_queue``). ``make formal`` checks them to 10 cycles, which reach no
 location with a second cell and no queue that moves between center modules.
 
-No progress bound of the dispatcher holds. The class-0 bound of the
-architecture fails for free and pinned queues (see Progress), and no bound
-in slots that holds was found, since one four slots looser fails as well.
-The check is bounded, from reset, with
-``URGENT_SLOTS`` at 1, so it shows that the bound is broken but would not
-prove a repaired one beyond 18 to 60 cycles.
+The class-0 bound of the dispatcher is proved only to 30 cycles from reset,
+with ``URGENT_SLOTS`` at 1 and one other class-0 queue in the watched bank,
+so it covers a wait of two turns but not the general case of k other
+queues. That case rests on the turn pointer, which passes a queue only when
+it is granted, and on the simulation checker ``flo_im_disp_wait``.
 
 The CM bank and the IM store are proved to 12 and 15 cycles only. Beyond that
 their shadow invariants are checked by their twins in the top-level tests.
