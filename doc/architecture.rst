@@ -550,7 +550,9 @@ or free, from a turn pointer. A pinned queue is eligible with credit in its
 own CM while that CM is in service, a free one with credit in some CM in
 service, and a held queue is not eligible. The pointer passes a queue
 only when that queue is granted as the turn, so a queue is the turn after at
-most one grant of each other eligible class-0 queue of its bank. A grant of
+most one turn of each other eligible class-0 queue of its bank. A turn can
+take two grants, when a grant of the second pass leaves the pointer on the
+queue for one more slot and its second cell is granted there. A grant of
 the turn queue in the first pass of an urgent bank is registered per row at
 the end of stage B and mapped back to its bank in the next stage A, which
 already passes that queue, so the pointer stays off the path from the pass.
@@ -570,7 +572,9 @@ link stays idle in the second pass, and a free claim takes the same link
 again in the next slot if it still has credit there. The stage-D grant it
 then meets has nothing on that link, so it can no longer take the claim's
 room. The bound that follows is given in the interface specification
-(Latency).
+(Latency). A class-0 multicast candidate keeps the two-cell rule of the
+correction, so a bulk grant to its OM on its link can drop it until its bank
+turns urgent and its claim meets an idle link.
 
 Above class 0 the urgent count is kept per bank and class for free queues.
 A free queue that has waited ``URGENT_SLOTS`` slots claims its least loaded
