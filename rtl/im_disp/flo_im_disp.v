@@ -79,6 +79,9 @@ module flo_im_disp #(
   wire [CENTERS*CLASSES*PORTS-1:0] cred2_uc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred1_mc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred2_mc;
+  wire [CENTERS*CLASSES*PORTS-1:0] empty_uc;
+  wire [CENTERS*MODULES-1:0] pool_two;
+  wire [CENTERS*MODULES*CLASSES-1:0] share_two;
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
@@ -158,6 +161,9 @@ module flo_im_disp #(
       .cred2_uc    (cred2_uc),
       .cred1_mc    (cred1_mc),
       .cred2_mc    (cred2_mc),
+      .empty_uc    (empty_uc),
+      .pool_two    (pool_two),
+      .share_two   (share_two),
       .load        (load),
       .load_zero   (load_zero),
       .light_reg   (light),
@@ -243,6 +249,16 @@ module flo_im_disp #(
   // no grant to j can be in the pipeline once every stage saw it disabled
   assign cm_idle = ~cm_enable & ~en_in_reg & ~en_a_reg & ~en_b_reg & ~en_c_reg & load_zero;
 
+  // starvation counts, class 0 per bank and the other classes per bank and class
+  reg [MOD_PORTS*CLASSES*URGENT_W-1:0] wait_reg;
+  wire [MOD_PORTS*CLASSES-1:0] urgent;
+
+  generate
+    for (k = 0; k < MOD_PORTS * CLASSES; k = k + 1) begin : g_urgent
+      assign urgent[k] = wait_reg[k*URGENT_W+:URGENT_W] == URGENT_SLOTS;
+    end
+  endgenerate
+
   // candidates per bank
   reg [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_ptr_reg;
   reg [MOD_PORTS*CLASSES*SLICE_W-1:0] free_ptr_reg;
@@ -251,6 +267,9 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS*SLICE_W-1:0] pin_idx;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_two;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_cred2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_empty;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_share2;
   wire [MOD_PORTS*CLASSES*CENTERS*MODULES-1:0] pin_oms;
   wire [MOD_PORTS*CLASSES-1:0] free_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] free_idx;
@@ -258,6 +277,16 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_req;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_least;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_cred2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_empty;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool2;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_share2;
+  wire [MOD_PORTS*CENTERS-1:0] claim_keep;
+  wire [MOD_PORTS-1:0] turn_vld;
+  wire [MOD_PORTS*SLICE_W-1:0] turn_idx;
+  wire [MOD_PORTS-1:0] turn_two;
+  wire [MOD_PORTS-1:0] turn_kept;
+  reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_reg;
+  reg [MOD_PORTS*SLICE_W-1:0] turn_ptr_next;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] free_oms;
   wire [MOD_PORTS*CLASSES-1:0] stall_vld;
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
@@ -298,12 +327,25 @@ module flo_im_disp #(
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
           .cred2_mc      (cred2_mc),
+          .empty_uc      (empty_uc),
+          .pool_two      (pool_two),
+          .share_two     (share_two),
+          .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
+          .urgent0       (urgent[a*CLASSES]),
+          .turn_kept     (turn_kept[a]),
+          .turn_ptr      (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
+          .turn_vld_reg  (turn_vld[a]),
+          .turn_idx_reg  (turn_idx[a*SLICE_W+:SLICE_W]),
+          .turn_two_reg  (turn_two[a]),
           .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
           .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_idx_reg   (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
           .pin_two_reg   (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_cred2_reg (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_empty_reg (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_pool2_reg (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_share2_reg(pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
           .pin_oms_reg   (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
           .free_vld_reg  (free_vld[AC+:CLASSES]),
           .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
@@ -311,6 +353,9 @@ module flo_im_disp #(
           .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
           .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
           .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_empty_reg(free_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_pool2_reg(free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_share2_reg(free_share2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
           .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
@@ -321,13 +366,13 @@ module flo_im_disp #(
   endgenerate
 
   // stages b and c
-  reg [MOD_PORTS*CLASSES*URGENT_W-1:0] wait_reg;
-  wire [MOD_PORTS*CLASSES-1:0] urgent;
   wire [MOD_PORTS-1:0] c_vld;
   wire [MOD_PORTS*CM_W-1:0] c_link;
   wire [MOD_PORTS*CLASS_W-1:0] c_class;
   wire [MOD_PORTS*SLICE_W-1:0] c_idx;
   wire [MOD_PORTS*MODULES-1:0] c_oms;
+  wire [MOD_PORTS-1:0] c_pool;
+  wire [MOD_PORTS-1:0] c_turn;
   wire [CENTERS-1:0] c_share;
   wire [CENTERS*IN_W-1:0] c_share_bank;
   wire [CENTERS*CLASS_W-1:0] c_share_class;
@@ -337,12 +382,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*SLICE_W-1:0] c_stall_idx;
   wire [MOD_PORTS*CLASSES-1:0] c_fwait;
   wire c_idle;
-
-  generate
-    for (k = 0; k < MOD_PORTS * CLASSES; k = k + 1) begin : g_urgent
-      assign urgent[k] = wait_reg[k*URGENT_W+:URGENT_W] == URGENT_SLOTS;
-    end
-  endgenerate
 
   flo_im_match #(
       .MOD_PORTS(MOD_PORTS),
@@ -361,6 +400,9 @@ module flo_im_disp #(
       .pin_idx        (pin_idx),
       .pin_two        (pin_two),
       .pin_cred2      (pin_cred2),
+      .pin_empty      (pin_empty),
+      .pin_pool2      (pin_pool2),
+      .pin_share2     (pin_share2),
       .pin_oms        (pin_oms),
       .free_vld       (free_vld),
       .free_idx       (free_idx),
@@ -368,22 +410,33 @@ module flo_im_disp #(
       .free_req       (free_req),
       .free_least     (free_least),
       .free_cred2     (free_cred2),
+      .free_empty     (free_empty),
+      .free_pool2     (free_pool2),
+      .free_share2    (free_share2),
       .free_oms       (free_oms),
       .stall_vld      (stall_vld),
       .stall_idx      (stall_idx),
       .after_oms      (after_oms),
       .after_room     (after_room),
       .urgent         (urgent),
+      .turn_vld       (turn_vld),
+      .turn_idx       (turn_idx),
+      .turn_two       (turn_two),
       .prev_vld       (c_vld),
       .prev_link      (c_link),
       .prev_class     (c_class),
       .prev_idx       (c_idx),
       .prev_oms       (c_oms),
+      .prev_pool      (c_pool),
       .gnt_vld_reg    (c_vld),
       .gnt_link_reg   (c_link),
       .gnt_class_reg  (c_class),
       .gnt_idx_reg    (c_idx),
       .gnt_oms_reg    (c_oms),
+      .gnt_pool_reg   (c_pool),
+      .gnt_turn_reg   (c_turn),
+      .turn_kept      (turn_kept),
+      .claim_keep_reg (claim_keep),
       .share_reg      (c_share),
       .share_bank_reg (c_share_bank),
       .share_class_reg(c_share_class),
@@ -438,6 +491,7 @@ module flo_im_disp #(
     wait_next = wait_reg;
     pin_ptr_next = pin_ptr_reg;
     free_ptr_next = free_ptr_reg;
+    turn_ptr_next = turn_ptr_reg;
     for (b = 0; b < MOD_PORTS; b = b + 1) begin
       cls  = c_class[b*CLASS_W+:CLASS_W];
       idx  = c_idx[b*SLICE_W+:SLICE_W];
@@ -470,13 +524,27 @@ module flo_im_disp #(
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
         end
 
-        // starvation bound of free queues
-        for (c = 0; c < CLASSES; c = c + 1) begin
+        // Starvation bound of the bank's class-0 turn, cleared only by a grant
+        // of the turn queue, and of free queues of the other classes. A slot
+        // with no class-0 turn keeps the count.
+        wait_count = wait_reg[(b*CLASSES)*URGENT_W+:URGENT_W];
+        if (c_turn[b]) wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = 0;
+        else if (c_fwait[b*CLASSES] && wait_count != URGENT_SLOTS)
+          wait_next[(b*CLASSES)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
+        for (c = 1; c < CLASSES; c = c + 1) begin
           wait_count = wait_reg[(b*CLASSES+c)*URGENT_W+:URGENT_W];
           if (!c_fwait[b*CLASSES+c]) wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = 0;
           else if (wait_count != URGENT_SLOTS)
             wait_next[(b*CLASSES+c)*URGENT_W+:URGENT_W] = wait_count + 1'b1;
         end
+      end
+
+      // The class-0 turn passes a queue once its grant leaves stage d, or a
+      // slot earlier when the first pass of an urgent bank granted it.
+      if (load_a && turn_kept[b]) begin
+        turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(turn_idx[b*SLICE_W+:SLICE_W]);
+      end else if (load_d && c_turn[b]) begin
+        turn_ptr_next[b*SLICE_W+:SLICE_W] = next_index(idx);
       end
     end
 
@@ -566,6 +634,9 @@ module flo_im_disp #(
       for (r = 0; r < MOD_PORTS * CLASSES; r = r + 1) begin
         free_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r * CENTERS + 1);
       end
+      for (r = 0; r < MOD_PORTS; r = r + 1) begin
+        turn_ptr_reg[r*SLICE_W+:SLICE_W] <= pointer_select(r * CENTERS + 2);
+      end
     end else begin
       gnt_vld <= take_vld;
       watch_reg <= watch_next;
@@ -575,6 +646,7 @@ module flo_im_disp #(
       fatal <= queue_fatal || credit_fatal;
       pin_ptr_reg <= pin_ptr_next;
       free_ptr_reg <= free_ptr_next;
+      turn_ptr_reg <= turn_ptr_next;
     end
   end
 
