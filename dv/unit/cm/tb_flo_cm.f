@@ -4,9 +4,6 @@ dv/bind/flo_cm_chk.sv
 dv/bind/flo_cm_bank_chk.sv
 dv/bind/flo_cm_sched_chk.sv
 dv/bind/flo_cm_drop_chk.sv
-<<<<<<< HEAD
 dv/bind/flo_cm_level_chk.sv
-=======
 dv/bind/flo_cm_sched_inv.sv
->>>>>>> repair
 dv/unit/cm/tb_flo_cm.sv
