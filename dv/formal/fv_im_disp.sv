@@ -53,6 +53,7 @@ module fv_im_disp #(
   logic [MOD_PORTS*QUEUE_W-1:0] gnt_queue;
   logic [MOD_PORTS*CM_W-1:0] gnt_link;
   logic [CENTERS-1:0] cm_idle;
+  logic move;
   logic fatal;
 
   flo_im_disp #(
@@ -79,6 +80,8 @@ module fv_im_disp #(
       .resync      ({CENTERS{1'b0}}),
       .repair      ({CENTERS{1'b0}}),
       .cm_idle     (cm_idle),
+      .s_level_lane({CENTERS * LANE_LEVEL_W{1'b0}}),
+      .m_move      (move),
       .fatal       (fatal)
   );
 

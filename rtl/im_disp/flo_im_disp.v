@@ -24,10 +24,19 @@ module flo_im_disp #(
     input  wire [                                            CENTERS-1:0] resync,
     input  wire [                                            CENTERS-1:0] repair,
     output wire [                                            CENTERS-1:0] cm_idle,
+    input  wire [                      CENTERS*(MODULES*CLASSES*2+8)-1:0] s_level_lane,
+    output wire                                                           m_move,
     output reg                                                            fatal
 );
 
   `include "flo_defs.vh"
+
+  // levels are not used by placement yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CENTERS*LANE_LEVEL_W-1:0] level_lane = s_level_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_move = 1'b0;
 
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);

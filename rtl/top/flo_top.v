@@ -89,6 +89,10 @@ module flo_top #(
   wire [                            CENTERS-1:0] draining;
   wire [                            CENTERS-1:0] cm_enable;
   wire [                    MODULES*CENTERS-1:0] cm_idle;
+  // move pulses are not counted yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                            MODULES-1:0] im_move;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [                              PORTS-1:0] flush_req;
   wire [                              PORTS-1:0] flush_empty;
   wire                                           commit_vld;
@@ -360,6 +364,8 @@ module flo_top #(
           .resync      (resync_im),
           .repair      (repair),
           .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
+          .s_level_lane({CENTERS * LANE_LEVEL_W{1'b0}}),
+          .m_move      (im_move[im]),
           .fatal       (disp_fatal_range[im])
       );
 

@@ -30,6 +30,7 @@ module tb_flo_im_disp;
   reg [CLASSES*CAP_W-1:0] cm_class_cap;
   reg [CENTERS-1:0] cm_enable;
   wire [CENTERS-1:0] cm_idle;
+  wire move;
   wire fatal;
 
   flo_im_disp #(
@@ -55,6 +56,8 @@ module tb_flo_im_disp;
       .resync      ({CENTERS{1'b0}}),
       .repair      ({CENTERS{1'b0}}),
       .cm_idle     (cm_idle),
+      .s_level_lane({CENTERS * LANE_LEVEL_W{1'b0}}),
+      .m_move      (move),
       .fatal       (fatal)
   );
 
