@@ -12,7 +12,13 @@ module flo_lane_dec #(
   wire        double_error;
 
   // the missing data bits are zero, so the shortened code needs no other decoder
-  assign word = {{(64 - DATA_W) {1'b0}}, lane[DATA_W-1:0]};
+  generate
+    if (DATA_W < 64) begin : g_pad
+      assign word = {{(64 - DATA_W) {1'b0}}, lane[DATA_W-1:0]};
+    end else begin : g_full
+      assign word = lane[63:0];
+    end
+  endgenerate
 
   flo_secded_dec dec (
       .code  ({lane[DATA_W+:8], word}),
@@ -24,6 +30,10 @@ module flo_lane_dec #(
   assign data = fixed[DATA_W-1:0];
   assign lost = double_error;
 
-  wire unused_bits = &{1'b0, fixed[63:DATA_W]};
+  generate
+    if (DATA_W < 64) begin : g_short
+      wire unused_bits = &{1'b0, fixed[63:DATA_W]};
+    end
+  endgenerate
 
 endmodule
