@@ -19,6 +19,9 @@ module flo_im_cand #(
     input  wire [                                    CLASSES-1:0] mc_turn,
     input  wire [                            CENTERS*CENTERS-1:0] rank,
     input  wire [                            CENTERS*MODULES-1:0] light,
+    input  wire [                    MODULES*CLASSES*CENTERS-1:0] best,
+    input  wire [                    MODULES*CLASSES*CENTERS-1:0] over,
+    input  wire [                                    CENTERS-1:0] no_move,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
@@ -40,7 +43,9 @@ module flo_im_cand #(
     output reg  [                                    CLASSES-1:0] stall_vld_reg,
     output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] stall_idx_reg,
     output reg  [                            CLASSES*MODULES-1:0] after_oms_reg,
-    output reg  [                            CLASSES*CENTERS-1:0] after_room_reg
+    output reg  [                            CLASSES*CENTERS-1:0] after_room_reg,
+    output reg  [                                    CLASSES-1:0] move_vld_reg,
+    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] move_idx_reg
 );
 
   `include "flo_defs.vh"
@@ -63,6 +68,8 @@ module flo_im_cand #(
       wire [SLICE*CENTERS-1:0] cred1;
       wire [SLICE*CENTERS-1:0] cred2;
       wire [SLICE*CENTERS-1:0] spread;
+      wire [SLICE*CENTERS-1:0] lowest;
+      wire [SLICE-1:0] movable;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
@@ -79,11 +86,18 @@ module flo_im_cand #(
         if (e < PORTS) begin : g_uc
           assign base[e] = q_nonempty[Q] && !q_held[Q];
           assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
+          localparam integer PAIR = (e / MOD_PORTS) * CLASSES + p;
+          wire [CENTERS-1:0] over_here = over[PAIR*CENTERS+:CENTERS];
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
             assign spread[e*CENTERS+j] = light[j*MODULES+e/MOD_PORTS];
           end
+          assign lowest[e*CENTERS+:CENTERS] = best[PAIR*CENTERS+:CENTERS];
+
+          // its link is backlogged while a lower one has room
+          assign movable[e] = base[e] && !free[e] && !avoid[e]
+              && |(pin_here & over_here & ~no_move) && |(credit_here & ~pin_here);
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
           assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
@@ -93,6 +107,8 @@ module flo_im_cand #(
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign spread[e*CENTERS+j] = 1'b1;
           end
+          assign lowest[e*CENTERS+:CENTERS] = {CENTERS{1'b1}};
+          assign movable[e] = 1'b0;
         end
 
         assign cred1[e*CENTERS+:CENTERS] = room1;
@@ -105,7 +121,10 @@ module flo_im_cand #(
         assign any_credit[e] = |credit_here;
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
-        assign free_elig[e] = base[e] && free[e] && any_credit[e];
+        // a moved queue never goes back to the link it left while another is in service
+        wire elsewhere = |(cm_enable & ~pin_here);
+        wire away_credit = |(credit_here & ~pin_here);
+        assign free_elig[e] = base[e] && free[e] && ((avoid[e] && elsewhere) ? away_credit : any_credit[e]);
       end
 
       // Room for the multicast cell after the head on each link, if the head
@@ -173,6 +192,7 @@ module flo_im_cand #(
       wire [CENTERS-1:0] free_pin;
       wire [CENTERS-1:0] free_other;
       wire [CENTERS-1:0] free_light;
+      wire [CENTERS-1:0] free_lowest;
       wire free_avoid = |(free_gnt & avoid);
 
       flo_rr_pick #(
@@ -186,15 +206,20 @@ module flo_im_cand #(
       );
 
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free
-        assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
+        assign free_req[j] = cm_enable[j] && |(free_gnt & column(cred1, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
-        assign free_pin[j]   = |(free_gnt & column(pin, j));
+        assign free_pin[j] = |(free_gnt & column(pin, j));
         assign free_light[j] = |(free_gnt & column(spread, j));
+        assign free_lowest[j] = |(free_gnt & column(lowest, j));
       end
 
-      // a queue released by the hold rule skips its old center module once
+      // a queue released by a hold or a move skips its old center module
       assign free_other = free_req & ~free_pin;
-      wire [CENTERS-1:0] free_placed = (free_avoid && |free_other) ? free_other : free_req;
+      wire [CENTERS-1:0] free_away = (free_avoid && |free_other) ? free_other : free_req;
+
+      // lowest link backlog toward the destination first
+      wire [CENTERS-1:0] free_low = free_away & free_lowest;
+      wire [CENTERS-1:0] free_placed = (|free_low) ? free_low : free_away;
 
       // Spread over the crosspoint banks of the destination's output module,
       // but only while at least two links are left, because a free candidate
@@ -224,13 +249,30 @@ module flo_im_cand #(
           .any    (stall_any)
       );
 
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [SLICE-1:0] move_gnt;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [SLICE_W-1:0] move_idx;
+      wire move_any;
+      flo_rr_pick #(
+          .WIDTH(SLICE)
+      ) u_move (
+          .req    (movable),
+          .start  (free_ptr[p*SLICE_W+:SLICE_W]),
+          .gnt    (move_gnt),
+          .gnt_idx(move_idx),
+          .any    (move_any)
+      );
+
       always @(posedge clk) begin
         if (rst) begin
           free_vld_reg[p]  <= 1'b0;
           stall_vld_reg[p] <= 1'b0;
+          move_vld_reg[p]  <= 1'b0;
         end else if (load) begin
           free_vld_reg[p]  <= free_any;
           stall_vld_reg[p] <= stall_any;
+          move_vld_reg[p]  <= move_any;
         end
       end
 
@@ -243,6 +285,7 @@ module flo_im_cand #(
           free_cred2_reg[p*CENTERS+:CENTERS] <= free_cred2;
           free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
           stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
+          move_idx_reg[p*SLICE_W+:SLICE_W] <= move_idx;
         end
       end
     end

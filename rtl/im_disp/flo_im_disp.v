@@ -31,13 +31,6 @@ module flo_im_disp #(
 
   `include "flo_defs.vh"
 
-  // levels are not used by placement yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CENTERS*LANE_LEVEL_W-1:0] level_lane = s_level_lane;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign m_move = 1'b0;
-
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam LOAD_W = 16;
@@ -88,8 +81,12 @@ module flo_im_disp #(
   reg [MOD_PORTS-1:0] take_vld;
   reg [MOD_PORTS*QUEUE_W-1:0] take_queue;
   reg [MOD_PORTS*CM_W-1:0] take_link;
-  reg [MOD_PORTS-1:0] hold_vld;
-  reg [MOD_PORTS*QUEUE_W-1:0] hold_queue;
+  reg [MOD_PORTS-1:0] rule_hold_vld;
+  reg [MOD_PORTS*QUEUE_W-1:0] rule_hold_queue;
+  wire [MOD_PORTS-1:0] move_hold_vld;
+  wire [MOD_PORTS*QUEUE_W-1:0] move_hold_queue;
+  wire [MOD_PORTS-1:0] hold_vld;
+  wire [MOD_PORTS*QUEUE_W-1:0] hold_queue;
   reg [CENTERS-1:0] charge_vld;
   reg [CENTERS-1:0] charge_mc;
   reg [CENTERS*CLASS_W-1:0] charge_class;
@@ -162,6 +159,24 @@ module flo_im_disp #(
       .load_zero   (load_zero),
       .light_reg   (light),
       .fatal       (credit_fatal)
+  );
+
+  // link backlog levels
+  wire [MODULES*CLASSES*CENTERS-1:0] level_best;
+  wire [MODULES*CLASSES*CENTERS-1:0] level_over;
+
+  flo_im_level #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_level (
+      .clk         (clk),
+      .rst         (rst),
+      .enable      (en_in_reg),
+      .s_level_lane(s_level_lane),
+      .best_reg    (level_best),
+      .over_reg    (level_over)
   );
 
   // stage a: rotation, load rank and enables
@@ -263,6 +278,8 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] after_oms;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] after_room;
+  wire [MOD_PORTS*CLASSES-1:0] move_vld;
+  wire [MOD_PORTS*CLASSES*SLICE_W-1:0] move_idx;
 
   genvar a;
   genvar p;
@@ -294,6 +311,9 @@ module flo_im_disp #(
           .mc_turn       (turn),
           .rank          (rank_reg),
           .light         (light),
+          .best          (level_best),
+          .over          (level_over),
+          .no_move       (repair),
           .cred1_uc      (cred1_uc),
           .cred2_uc      (cred2_uc),
           .cred1_mc      (cred1_mc),
@@ -315,8 +335,38 @@ module flo_im_disp #(
           .stall_vld_reg (stall_vld[AC+:CLASSES]),
           .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
           .after_oms_reg (after_oms[AC*MODULES+:CLASSES*MODULES]),
-          .after_room_reg(after_room[AC*CENTERS+:CLASSES*CENTERS])
+          .after_room_reg(after_room[AC*CENTERS+:CLASSES*CENTERS]),
+          .move_vld_reg  (move_vld[AC+:CLASSES]),
+          .move_idx_reg  (move_idx[AC*SLICE_W+:CLASSES*SLICE_W])
       );
+    end
+  endgenerate
+
+  // moves of pinned queues, held in write cycles because the hold rules use
+  // the read cycles
+  flo_im_move #(
+      .MOD_PORTS(MOD_PORTS),
+      .CENTERS  (CENTERS),
+      .MODULES  (MODULES),
+      .CLASSES  (CLASSES)
+  ) u_move (
+      .clk       (clk),
+      .rst       (rst),
+      .load      (load_c),
+      .module_id (module_id),
+      .cand_vld  (move_vld),
+      .cand_idx  (move_idx),
+      .q_held    (q_held),
+      .hold_vld  (move_hold_vld),
+      .hold_queue(move_hold_queue),
+      .move_reg  (m_move)
+  );
+
+  generate
+    for (k = 0; k < MOD_PORTS; k = k + 1) begin : g_hold
+      assign hold_vld[k] = rule_hold_vld[k] || move_hold_vld[k];
+      assign hold_queue[k*QUEUE_W+:QUEUE_W] = rule_hold_vld[k] ?
+          rule_hold_queue[k*QUEUE_W+:QUEUE_W] : move_hold_queue[k*QUEUE_W+:QUEUE_W];
     end
   endgenerate
 
@@ -419,8 +469,8 @@ module flo_im_disp #(
     take_vld = {MOD_PORTS{1'b0}};
     take_queue = {MOD_PORTS * QUEUE_W{1'b0}};
     take_link = {MOD_PORTS * CM_W{1'b0}};
-    hold_vld = {MOD_PORTS{1'b0}};
-    hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
+    rule_hold_vld = {MOD_PORTS{1'b0}};
+    rule_hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
     charge_vld = {CENTERS{1'b0}};
     charge_mc = {CENTERS{1'b0}};
     charge_class = {CENTERS * CLASS_W{1'b0}};
@@ -463,8 +513,8 @@ module flo_im_disp #(
           if (watch != 0) watch_next[b*HOLD_W+:HOLD_W] = watch - 1'b1;
         end else if (watch >= HOLD_FIRE) begin
           watch_next[b*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
-          hold_vld[b] = 1'b1;
-          hold_queue[b*QUEUE_W+:QUEUE_W] =
+          rule_hold_vld[b] = 1'b1;
+          rule_hold_queue[b*QUEUE_W+:QUEUE_W] =
               queue_index(c_stall_idx[b*SLICE_W+:SLICE_W], c_stall_class[b*CLASS_W+:CLASS_W]);
         end else begin
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
@@ -503,9 +553,9 @@ module flo_im_disp #(
           if (watch != 0) share_watch_next[s*HOLD_W+:HOLD_W] = watch - 1'b1;
         end else if (watch >= HOLD_FIRE) begin
           share_watch_next[s*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
-          if (!hold_vld[loser]) begin
-            hold_vld[loser] = 1'b1;
-            hold_queue[loser*QUEUE_W+:QUEUE_W] =
+          if (!rule_hold_vld[loser]) begin
+            rule_hold_vld[loser] = 1'b1;
+            rule_hold_queue[loser*QUEUE_W+:QUEUE_W] =
                 queue_index(c_share_idx[s*SLICE_W+:SLICE_W], c_share_class[s*CLASS_W+:CLASS_W]);
           end
         end else begin
