@@ -31,6 +31,13 @@ module flo_im_disp #(
 
   `include "flo_defs.vh"
 
+  // levels are not used by placement yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CENTERS*LANE_LEVEL_W-1:0] level_lane = s_level_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_move = 1'b0;
+
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam LOAD_W = 16;

@@ -89,10 +89,7 @@ module flo_top #(
   wire [                            CENTERS-1:0] draining;
   wire [                            CENTERS-1:0] cm_enable;
   wire [                    MODULES*CENTERS-1:0] cm_idle;
-  // move pulses are not counted yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [                            MODULES-1:0] im_move;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [                              PORTS-1:0] flush_req;
   wire [                              PORTS-1:0] flush_empty;
   wire                                           commit_vld;
@@ -194,6 +191,10 @@ module flo_top #(
   wire [          CENTERS*MODULES*MOD_PORTS-1:0] cm_oret_unused;
   wire [            MODULES*CENTERS*MODULES-1:0] im_drop_unused;
   wire [            CENTERS*MODULES*CENTERS-1:0] cm_odrop_unused;
+
+  // link backlog levels, CM j to every IM, index b*CENTERS + j at the IMs
+  wire [               CENTERS*LANE_LEVEL_W-1:0] cm_level_lane;
+  wire [       MODULES*CENTERS*LANE_LEVEL_W-1:0] im_level_lane;
 
   // returns
   wire [                    CENTERS*MODULES-1:0] cm_ret_vld;
@@ -364,7 +365,7 @@ module flo_top #(
           .resync      (resync_im),
           .repair      (repair),
           .cm_idle     (cm_idle[im*CENTERS+:CENTERS]),
-          .s_level_lane({CENTERS * LANE_LEVEL_W{1'b0}}),
+          .s_level_lane(im_level_lane[im*CENTERS*LANE_LEVEL_W+:CENTERS*LANE_LEVEL_W]),
           .m_move      (im_move[im]),
           .fatal       (disp_fatal_range[im])
       );
@@ -568,7 +569,8 @@ module flo_top #(
           .drop_port(drop_port),
           .drop_class(drop_class),
           .idle(cm_empty[cm]),
-          .fatal_range(cm_fatal_range[cm])
+          .fatal_range(cm_fatal_range[cm]),
+          .m_level_lane(cm_level_lane[cm*LANE_LEVEL_W+:LANE_LEVEL_W])
       );
 
 
@@ -914,6 +916,18 @@ module flo_top #(
       .m_ret_payload(cm_odrop_lane)
   );
 
+  flo_level_net #(
+      .SOURCES(CENTERS),
+      .DESTS  (MODULES),
+      .LANE_W (LANE_LEVEL_W),
+      .LATENCY(LEVEL_LAT)
+  ) u_level_cm_im (
+      .clk   (clk),
+      .rst   (rst),
+      .s_lane(cm_level_lane),
+      .m_lane(im_level_lane)
+  );
+
   // fence
   flo_fence #(
       .MOD_PORTS(MOD_PORTS),
@@ -1044,6 +1058,7 @@ module flo_top #(
       .err_port         (err_port),
       .err_class        (err_class),
       .fatal            (fatal),
+      .move             (im_move),
       .stats_rd_en      (stats_rd_en),
       .stats_wr_en      (stats_wr_en),
       .stats_addr       (stats_addr),
