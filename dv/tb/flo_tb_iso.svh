@@ -552,8 +552,6 @@
   endtask
 
   // every input sends one flow to its own output, at load 0.95 and spread over the classes
-  localparam logic [15:0] REG_MOVE_COUNT = 16'h0220;
-
   task automatic read_move_count(output logic [31:0] value, output bit ok, input string what);
     logic slverr;
     apb_access(1'b0, REG_MOVE_COUNT, 32'h0, 4'h0, value, slverr);
