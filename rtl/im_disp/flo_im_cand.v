@@ -87,7 +87,8 @@ module flo_im_cand #(
           assign base[e] = q_nonempty[Q] && !q_held[Q];
           assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
           localparam integer PAIR = (e / MOD_PORTS) * CLASSES + p;
-          wire [CENTERS-1:0] over_here = over[PAIR*CENTERS+:CENTERS];
+          localparam integer LAST_PAIR = (e / MOD_PORTS) * CLASSES + CLASSES - 1;
+          wire [CENTERS-1:0] over_here = over[PAIR*CENTERS+:CENTERS] | over[LAST_PAIR*CENTERS+:CENTERS];
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];

@@ -31,13 +31,6 @@ module flo_im_disp #(
 
   `include "flo_defs.vh"
 
-  // levels are not used by placement yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [CENTERS*LANE_LEVEL_W-1:0] level_lane = s_level_lane;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign m_move = 1'b0;
-
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam LOAD_W = 16;
@@ -90,6 +83,10 @@ module flo_im_disp #(
   reg [MOD_PORTS*CM_W-1:0] take_link;
   reg [MOD_PORTS-1:0] rule_hold_vld;
   reg [MOD_PORTS*QUEUE_W-1:0] rule_hold_queue;
+  reg [MOD_PORTS*SLICE_W-1:0] rule_hold_idx;
+  reg [MOD_PORTS*CLASS_W-1:0] rule_hold_class;
+  wire [MOD_PORTS-1:0] release_vld;
+  wire [MOD_PORTS*QUEUE_W-1:0] release_queue;
   wire [MOD_PORTS-1:0] move_hold_vld;
   wire [MOD_PORTS*QUEUE_W-1:0] move_hold_queue;
   wire [MOD_PORTS-1:0] hold_vld;
@@ -106,29 +103,31 @@ module flo_im_disp #(
       .MODULES  (MODULES),
       .CLASSES  (CLASSES)
   ) u_queue (
-      .clk        (clk),
-      .rst        (rst),
-      .enq_vld    (enq_vld),
-      .enq_queue  (enq_queue),
-      .enq_omset  (enq_omset),
-      .take_vld   (take_vld),
-      .take_queue (take_queue),
-      .take_link  (take_link),
-      .hold_vld   (hold_vld),
-      .hold_queue (hold_queue),
-      .ret_vld    (ret_vld),
-      .ret_payload(ret_payload),
-      .resync     (resync),
-      .repair     (repair),
-      .q_nonempty (q_nonempty),
-      .q_two      (q_two),
-      .q_free     (q_free),
-      .q_held     (q_held),
-      .q_avoid    (q_avoid),
-      .q_pin      (q_pin),
-      .mc_omset   (mc_omset),
-      .mc_after   (mc_after),
-      .fatal      (queue_fatal)
+      .clk          (clk),
+      .rst          (rst),
+      .enq_vld      (enq_vld),
+      .enq_queue    (enq_queue),
+      .enq_omset    (enq_omset),
+      .take_vld     (take_vld),
+      .take_queue   (take_queue),
+      .take_link    (take_link),
+      .hold_vld     (hold_vld),
+      .hold_queue   (hold_queue),
+      .release_vld  (release_vld),
+      .release_queue(release_queue),
+      .ret_vld      (ret_vld),
+      .ret_payload  (ret_payload),
+      .resync       (resync),
+      .repair       (repair),
+      .q_nonempty   (q_nonempty),
+      .q_two        (q_two),
+      .q_free       (q_free),
+      .q_held       (q_held),
+      .q_avoid      (q_avoid),
+      .q_pin        (q_pin),
+      .mc_omset     (mc_omset),
+      .mc_after     (mc_after),
+      .fatal        (queue_fatal)
   );
 
   // center module enables, registered to keep the fence unit's decode off the
@@ -349,24 +348,30 @@ module flo_im_disp #(
     end
   endgenerate
 
-  // moves of pinned queues, held in write cycles because the hold rules use
-  // the read cycles
+  // Moves of pinned queues start in write cycles, because the hold rules use
+  // the read cycles. A hold of those rules is tracked as a move too, so that
+  // one whose queue cannot drain is given up.
   flo_im_move #(
       .MOD_PORTS(MOD_PORTS),
       .CENTERS  (CENTERS),
       .MODULES  (MODULES),
       .CLASSES  (CLASSES)
   ) u_move (
-      .clk       (clk),
-      .rst       (rst),
-      .load      (load_c),
-      .module_id (module_id),
-      .cand_vld  (move_vld),
-      .cand_idx  (move_idx),
-      .q_held    (q_held),
-      .hold_vld  (move_hold_vld),
-      .hold_queue(move_hold_queue),
-      .move_reg  (m_move)
+      .clk          (clk),
+      .rst          (rst),
+      .load         (load_c),
+      .module_id    (module_id),
+      .cand_vld     (move_vld),
+      .cand_idx     (move_idx),
+      .q_held       (q_held),
+      .adopt_vld    (rule_hold_vld),
+      .adopt_idx    (rule_hold_idx),
+      .adopt_class  (rule_hold_class),
+      .hold_vld     (move_hold_vld),
+      .release_vld  (release_vld),
+      .release_queue(release_queue),
+      .hold_queue   (move_hold_queue),
+      .move_reg     (m_move)
   );
 
   generate
@@ -478,6 +483,8 @@ module flo_im_disp #(
     take_link = {MOD_PORTS * CM_W{1'b0}};
     rule_hold_vld = {MOD_PORTS{1'b0}};
     rule_hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
+    rule_hold_idx = {MOD_PORTS * SLICE_W{1'b0}};
+    rule_hold_class = {MOD_PORTS * CLASS_W{1'b0}};
     charge_vld = {CENTERS{1'b0}};
     charge_mc = {CENTERS{1'b0}};
     charge_class = {CENTERS * CLASS_W{1'b0}};
@@ -521,6 +528,8 @@ module flo_im_disp #(
         end else if (watch >= HOLD_FIRE) begin
           watch_next[b*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
           rule_hold_vld[b] = 1'b1;
+          rule_hold_idx[b*SLICE_W+:SLICE_W] = c_stall_idx[b*SLICE_W+:SLICE_W];
+          rule_hold_class[b*CLASS_W+:CLASS_W] = c_stall_class[b*CLASS_W+:CLASS_W];
           rule_hold_queue[b*QUEUE_W+:QUEUE_W] =
               queue_index(c_stall_idx[b*SLICE_W+:SLICE_W], c_stall_class[b*CLASS_W+:CLASS_W]);
         end else begin
@@ -562,6 +571,8 @@ module flo_im_disp #(
           share_watch_next[s*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
           if (!rule_hold_vld[loser]) begin
             rule_hold_vld[loser] = 1'b1;
+            rule_hold_idx[loser*SLICE_W+:SLICE_W] = c_share_idx[s*SLICE_W+:SLICE_W];
+            rule_hold_class[loser*CLASS_W+:CLASS_W] = c_share_class[s*CLASS_W+:CLASS_W];
             rule_hold_queue[loser*QUEUE_W+:QUEUE_W] =
                 queue_index(c_share_idx[s*SLICE_W+:SLICE_W], c_share_class[s*CLASS_W+:CLASS_W]);
           end

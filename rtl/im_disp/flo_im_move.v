@@ -14,8 +14,13 @@ module flo_im_move #(
     input  wire [                                  MOD_PORTS*CLASSES-1:0] cand_vld,
     input  wire [      MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] cand_idx,
     input  wire [      MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
+    input  wire [                                          MOD_PORTS-1:0] adopt_vld,
+    input  wire [              MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] adopt_idx,
+    input  wire [    MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] adopt_class,
     output reg  [                                          MOD_PORTS-1:0] hold_vld,
     output reg  [MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
+    output reg  [                                          MOD_PORTS-1:0] release_vld,
+    output reg  [MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] release_queue,
     output reg                                                            move_reg
 );
 
@@ -24,8 +29,8 @@ module flo_im_move #(
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam PAIRS = MODULES * CLASSES;
-  localparam BANK_PORTS = MOD_PORTS * MOD_PORTS;
-  localparam WHICH_W = $clog2(BANK_PORTS);
+  localparam WHICH_W = 2 * IN_W;
+  localparam WHICH = 1 << WHICH_W;
   localparam integer WAIT_MAX_INT = MOVE_BASE + (MODULES - 1) * MOVE_STEP;
   localparam WAIT_W = $clog2(WAIT_MAX_INT + 1);
   localparam AGE_W = $clog2(MOVE_BOUND + 1);
@@ -51,26 +56,32 @@ module flo_im_move #(
   reg  [MOD_PORTS*CLASSES*WAIT_W-1:0] count_next;
   reg  [                   PAIRS-1:0] busy_reg;
   reg  [                   PAIRS-1:0] busy_next;
-  reg  [           PAIRS*WHICH_W-1:0] which_reg;
-  reg  [           PAIRS*WHICH_W-1:0] which_next;
+  reg  [              PAIRS*IN_W-1:0] bank_reg;
+  reg  [              PAIRS*IN_W-1:0] bank_next;
+  reg  [              PAIRS*IN_W-1:0] port_reg;
+  reg  [              PAIRS*IN_W-1:0] port_next;
   reg  [             PAIRS*AGE_W-1:0] age_reg;
   reg  [             PAIRS*AGE_W-1:0] age_next;
   wire [                   PAIRS-1:0] moved_held;
 
-  // held flag of the queue each move waits for
+  // held flag of the queue each move waits for, by bank and port
   genvar e;
   genvar w;
   generate
     for (e = 0; e < PAIRS; e = e + 1) begin : g_pair
       localparam integer OM = e / CLASSES;
       localparam integer CLS = e % CLASSES;
-      wire [BANK_PORTS-1:0] held;
-      for (w = 0; w < BANK_PORTS; w = w + 1) begin : g_which
-        localparam integer BANK = w / MOD_PORTS;
-        localparam integer PORT = w % MOD_PORTS;
-        assign held[w] = q_held[BANK*QUEUES+(OM*MOD_PORTS+PORT)*CLASSES+CLS];
+      wire [WHICH-1:0] held;
+      for (w = 0; w < WHICH; w = w + 1) begin : g_which
+        localparam integer BANK = w >> IN_W;
+        localparam integer PORT = w % (1 << IN_W);
+        if (BANK < MOD_PORTS && PORT < MOD_PORTS) begin : g_used
+          assign held[w] = q_held[BANK*QUEUES+(OM*MOD_PORTS+PORT)*CLASSES+CLS];
+        end else begin : g_unused
+          assign held[w] = 1'b0;
+        end
       end
-      assign moved_held[e] = held[which_reg[e*WHICH_W+:WHICH_W]];
+      assign moved_held[e] = held[{bank_reg[e*IN_W+:IN_W], port_reg[e*IN_W+:IN_W]}];
     end
   endgenerate
 
@@ -83,13 +94,18 @@ module flo_im_move #(
   reg [IN_W-1:0] port;
   reg [WAIT_W-1:0] count;
   reg [AGE_W-1:0] age;
+  reg [IN_W-1:0] bank;
   reg fire;
   integer pair;
 
   always @* begin
     count_next = count_reg;
     busy_next = busy_reg;
-    which_next = which_reg;
+    bank_next = bank_reg;
+    port_next = port_reg;
+    release_vld = {MOD_PORTS{1'b0}};
+    release_queue = {MOD_PORTS * QUEUE_W{1'b0}};
+    bank = {IN_W{1'b0}};
     age_next = age_reg;
     hold_vld = {MOD_PORTS{1'b0}};
     hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
@@ -105,10 +121,19 @@ module flo_im_move #(
     if (load) begin
       // end a move once its queue is placed again, or give it up
       for (f = 0; f < PAIRS; f = f + 1) begin
-        age = age_reg[f*AGE_W+:AGE_W];
+        age  = age_reg[f*AGE_W+:AGE_W];
+        bank = bank_reg[f*IN_W+:IN_W];
         if (busy_reg[f]) begin
-          if (age == AGE_LAST || (age >= AGE_SETTLED && !moved_held[f])) busy_next[f] = 1'b0;
-          else age_next[f*AGE_W+:AGE_W] = age + 1'b1;
+          if (age >= AGE_SETTLED && !moved_held[f]) begin
+            busy_next[f] = 1'b0;
+          end else if (age != AGE_LAST) begin
+            age_next[f*AGE_W+:AGE_W] = age + 1'b1;
+          end else if (!release_vld[bank]) begin
+            // a queue that could not drain is let go, and keeps its module
+            busy_next[f] = 1'b0;
+            release_vld[bank] = 1'b1;
+            release_queue[bank*QUEUE_W+:QUEUE_W] = queue_of(f, port_reg[f*IN_W+:IN_W]);
+          end
         end
       end
 
@@ -133,12 +158,27 @@ module flo_im_move #(
             bank_used = 1'b1;
             count_next[(b*CLASSES+p)*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
             busy_next[pair] = 1'b1;
-            which_next[pair*WHICH_W+:WHICH_W] = which_of(b, port);
+            bank_next[pair*IN_W+:IN_W] = b[IN_W-1:0];
+            port_next[pair*IN_W+:IN_W] = port;
             age_next[pair*AGE_W+:AGE_W] = {AGE_W{1'b0}};
             hold_vld[b] = 1'b1;
             hold_queue[b*QUEUE_W+:QUEUE_W] = {{(QUEUE_W - SLICE_W) {1'b0}}, idx} * CLASSES_WIDE
                 + p[QUEUE_W-1:0];
           end
+        end
+      end
+    end else begin
+      // holds of the other rules, in read cycles
+      for (b = 0; b < MOD_PORTS; b = b + 1) begin
+        idx  = adopt_idx[b*SLICE_W+:SLICE_W];
+        om   = om_of(idx);
+        port = port_of(idx, om);
+        pair = om * CLASSES + {{(32 - CLASS_W) {1'b0}}, adopt_class[b*CLASS_W+:CLASS_W]};
+        if (adopt_vld[b] && idx != MC_IDX && !busy_next[pair]) begin
+          busy_next[pair] = 1'b1;
+          bank_next[pair*IN_W+:IN_W] = b[IN_W-1:0];
+          port_next[pair*IN_W+:IN_W] = port;
+          age_next[pair*AGE_W+:AGE_W] = {AGE_W{1'b0}};
         end
       end
     end
@@ -148,13 +188,15 @@ module flo_im_move #(
     if (rst) begin
       count_reg <= {MOD_PORTS * CLASSES * WAIT_W{1'b0}};
       busy_reg  <= {PAIRS{1'b0}};
-      which_reg <= {PAIRS * WHICH_W{1'b0}};
+      bank_reg  <= {PAIRS * IN_W{1'b0}};
+      port_reg  <= {PAIRS * IN_W{1'b0}};
       age_reg   <= {PAIRS * AGE_W{1'b0}};
       move_reg  <= 1'b0;
     end else begin
       count_reg <= count_next;
       busy_reg  <= busy_next;
-      which_reg <= which_next;
+      bank_reg  <= bank_next;
+      port_reg  <= port_next;
       age_reg   <= age_next;
       move_reg  <= |hold_vld;
     end
@@ -201,15 +243,17 @@ module flo_im_move #(
     end
   endfunction
 
-  function automatic [WHICH_W-1:0] which_of;
-    input integer bank;
-    input [IN_W-1:0] bank_port;
+  // queue of a pair's destination port
+  function automatic [QUEUE_W-1:0] queue_of;
+    input integer pair_index;
+    input [IN_W-1:0] om_port;
     /* verilator lint_off UNUSEDSIGNAL */
-    integer sum;
+    integer number;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      sum = bank * MOD_PORTS + {{(32 - IN_W) {1'b0}}, bank_port};
-      which_of = sum[WHICH_W-1:0];
+      number = ((pair_index / CLASSES) * MOD_PORTS + {{(32 - IN_W) {1'b0}}, om_port}) * CLASSES
+          + pair_index % CLASSES;
+      queue_of = number[QUEUE_W-1:0];
     end
   endfunction
 

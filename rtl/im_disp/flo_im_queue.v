@@ -14,6 +14,8 @@ module flo_im_queue #(
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] take_link,
     input  wire [                                            MOD_PORTS-1:0] hold_vld,
     input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
+    input  wire [                                            MOD_PORTS-1:0] release_vld,
+    input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] release_queue,
     input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
     input  wire [                                   CENTERS*MODULES*12-1:0] ret_payload,
     input  wire [                                              CENTERS-1:0] resync,
@@ -106,6 +108,7 @@ module flo_im_queue #(
       wire [QUEUE_W-1:0] eq = enq_queue[a*QUEUE_W+:QUEUE_W];
       wire [QUEUE_W-1:0] tq = take_queue[a*QUEUE_W+:QUEUE_W];
       wire [QUEUE_W-1:0] hq = hold_queue[a*QUEUE_W+:QUEUE_W];
+      wire [QUEUE_W-1:0] rq = release_queue[a*QUEUE_W+:QUEUE_W];
       wire [CM_W-1:0] tl = take_link[a*CM_W+:CM_W];
       wire [INFLIGHT_W-1:0] copies;
 
@@ -142,7 +145,7 @@ module flo_im_queue #(
           if (push) set_reg[wr_ptr_reg] <= enq_omset[a*MODULES+:MODULES];
         end
 
-        assign heads[p*MODULES+:MODULES]   = set_reg[rd_ptr_reg];
+        assign heads[p*MODULES+:MODULES] = set_reg[rd_ptr_reg];
         assign seconds[p*MODULES+:MODULES] = set_reg[after_ptr_reg];
         assign take_heads[p*MODULES+:MODULES] = (tq == MC_QUEUE) ? heads[p*MODULES+:MODULES] : {MODULES{1'b0}};
       end
@@ -179,6 +182,7 @@ module flo_im_queue #(
         wire take = take_vld[a] && tq == q;
         wire spared;
         wire hold = hold_vld[a] && hq == q && !spared;
+        wire unhold = release_vld[a] && rq == q;
 
         if (MC) begin : g_mc_ret
           assign returned = mc_ret[(a*CLASSES+CLS)*INFLIGHT_W+:INFLIGHT_W];
@@ -214,10 +218,11 @@ module flo_im_queue #(
             if (resync[pin_reg] && inflight_reg != 0) inflight_reg <= {INFLIGHT_W{1'b0}};
             else inflight_reg <= inflight_next;
             if (take) pin_reg <= tl;
-            held_reg <= (held_reg || hold) && inflight_next != 0 && !resync[pin_reg] && !spared;
+            held_reg <= (held_reg || hold) && !unhold && inflight_next != 0 && !resync[pin_reg]
+                && !spared;
             // a grant read ahead before the hold may still use the old
-            // module, so only a move clears the mark
-            if (take && tl != pin_reg) avoid_reg <= 1'b0;
+            // module, so only a move or a release clears the mark
+            if ((take && tl != pin_reg) || unhold) avoid_reg <= 1'b0;
             else if (hold) avoid_reg <= 1'b1;
           end
         end

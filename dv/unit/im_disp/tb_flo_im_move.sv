@@ -30,6 +30,11 @@ module tb_flo_im_move;
   logic [MOD_PORTS*CLASSES-1:0] cand_vld;
   logic [MOD_PORTS*CLASSES*SLICE_W-1:0] cand_idx;
   logic [MOD_PORTS*QUEUES-1:0] q_held;
+  logic [MOD_PORTS-1:0] adopt_vld;
+  logic [MOD_PORTS*SLICE_W-1:0] adopt_idx;
+  logic [MOD_PORTS*CLASS_W-1:0] adopt_class;
+  wire [MOD_PORTS-1:0] release_vld;
+  wire [MOD_PORTS*QUEUE_W-1:0] release_queue;
   wire [MOD_PORTS-1:0] hold_vld;
   wire [MOD_PORTS*QUEUE_W-1:0] hold_queue;
   wire move;
@@ -49,9 +54,14 @@ module tb_flo_im_move;
       .module_id (MOD_W'(MODULE_ID)),
       .cand_vld  (cand_vld),
       .cand_idx  (cand_idx),
-      .q_held    (q_held),
-      .hold_vld  (hold_vld),
-      .hold_queue(hold_queue),
+      .q_held       (q_held),
+      .adopt_vld    (adopt_vld),
+      .adopt_idx    (adopt_idx),
+      .adopt_class  (adopt_class),
+      .hold_vld     (hold_vld),
+      .hold_queue   (hold_queue),
+      .release_vld  (release_vld),
+      .release_queue(release_queue),
       .move_reg  (move)
   );
 
@@ -61,6 +71,7 @@ module tb_flo_im_move;
   int holds[$];
   int hold_slot[$];
   int pulses;
+  int releases[$];
 
   // the testbench holds a queue from its hold until it clears it
   always @(posedge clk) begin
@@ -75,6 +86,12 @@ module tb_flo_im_move;
       slot <= slot + 1;
     end
     if (!rst && move) pulses++;
+    for (int b = 0; b < MOD_PORTS; b++) begin
+      if (!rst && release_vld[b]) begin
+        releases.push_back(b * QUEUES + int'(release_queue[b*QUEUE_W+:QUEUE_W]));
+        q_held[b*QUEUES+int'(release_queue[b*QUEUE_W+:QUEUE_W])] <= 1'b0;
+      end
+    end
   end
 
   task automatic expect_true(input bit cond, input string what);
@@ -116,6 +133,9 @@ module tb_flo_im_move;
     cand_vld = '0;
     cand_idx = '0;
     q_held = '0;
+    adopt_vld = '0;
+    adopt_idx = '0;
+    adopt_class = '0;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst = 1'b0;
@@ -157,6 +177,8 @@ module tb_flo_im_move;
     expect_true(holds.size() == 3 && holds[2] == queue_of(0, 2, 1), "no move after the bound");
     expect_true(hold_slot.size() == 3 && hold_slot[2] >= due && hold_slot[2] <= due + 1,
                 "move at the wrong slot after the bound");
+    expect_true(releases.size() == 1 && releases[0] == queue_of(1, 2, 1),
+                "a move given up does not let its queue go");
     withdraw(0, 1);
     q_held = '0;
     slots(MOVE_BOUND + 4);
@@ -183,12 +205,32 @@ module tb_flo_im_move;
     withdraw(0, 0);
     withdraw(0, 1);
 
+    // a hold of another rule counts as the move of its (OM, class)
+    q_held = '0;
+    slots(MOVE_BOUND + 4);
+    @(posedge clk iff load);
+    @(negedge clk);
+    adopt_vld[1] = 1'b1;
+    adopt_idx[1*SLICE_W+:SLICE_W] = SLICE_W'(3);
+    adopt_class[1*CLASS_W+:CLASS_W] = CLASS_W'(0);
+    q_held[queue_of(1, 3, 0)] = 1'b1;
+    @(negedge clk);
+    adopt_vld = '0;
+    start = slot;
+    offer(0, 0, 2);
+    slots((WAIT + 4 < MOVE_BOUND - 4) ? WAIT + 4 : MOVE_BOUND - 4);
+    expect_true(holds.size() == 6, "a move beside a held queue of its (OM, class)");
+    q_held[queue_of(1, 3, 0)] = 1'b0;
+    slots(WAIT + 4);
+    expect_true(holds.size() == 7 && holds[6] == queue_of(0, 2, 0), "no move after the hold ended");
+    withdraw(0, 0);
+
     // multicast queues do not move
     q_held = '0;
     slots(MOVE_BOUND + 4);
     offer(1, 1, PORTS);
     slots(2 * WAIT);
-    expect_true(holds.size() == 6, "multicast queue moved");
+    expect_true(holds.size() == 7, "multicast queue moved");
     withdraw(1, 1);
     expect_true(pulses == holds.size(), "pulses differ from moves");
 
