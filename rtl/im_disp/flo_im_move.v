@@ -3,7 +3,7 @@ module flo_im_move #(
     parameter CENTERS    = 8,
     parameter MODULES    = 8,
     parameter CLASSES    = 4,
-    parameter MOVE_BASE  = 8,
+    parameter MOVE_BASE  = 64,
     parameter MOVE_STEP  = 72,
     parameter MOVE_BOUND = 64
 ) (

@@ -9,7 +9,7 @@ module tb_flo_im_move;
 `else
   parameter MODULE_ID = 0;
 `endif
-  parameter MOVE_BASE = 8;
+  parameter MOVE_BASE = 64;
   parameter MOVE_STEP = 72;
   parameter MOVE_BOUND = 64;
 
