@@ -46,26 +46,44 @@ module flo_im_level #(
     end
   endgenerate
 
-  // per (output module, class): the lowest links in service, and the links
-  // above one loop while another link in service is lower
+  // links in service by level, per (output module, class)
+  wire [PAIRS*CENTERS-1:0] idle;
+  wire [PAIRS*CENTERS-1:0] low;
+  wire [PAIRS*CENTERS-1:0] high;
+  wire [PAIRS*CENTERS-1:0] top;
+
   genvar e;
   generate
-    for (e = 0; e < PAIRS; e = e + 1) begin : g_pair
-      wire [CENTERS-1:0] idle;
-      wire [CENTERS-1:0] low;
-      wire [CENTERS-1:0] high;
-      wire [CENTERS-1:0] top;
+    for (e = 0; e < PAIRS; e = e + 1) begin : g_mask
       for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
         wire [LEVEL_W-1:0] level = level_reg[(j*PAIRS+e)*LEVEL_W+:LEVEL_W];
-        assign idle[j] = enable[j] && level == LEVEL_IDLE;
-        assign low[j]  = enable[j] && level <= LEVEL_LOW;
-        assign high[j] = enable[j] && level == LEVEL_HIGH;
-        assign top[j]  = enable[j] && level == LEVEL_MAX;
+        assign idle[e*CENTERS+j] = enable[j] && level == LEVEL_IDLE;
+        assign low[e*CENTERS+j]  = enable[j] && level <= LEVEL_LOW;
+        assign high[e*CENTERS+j] = enable[j] && level == LEVEL_HIGH;
+        assign top[e*CENTERS+j]  = enable[j] && level == LEVEL_MAX;
       end
+    end
+  endgenerate
 
-      wire [CENTERS-1:0] below_max = low | high;
-      wire [CENTERS-1:0] best = (|idle) ? idle : (|low) ? low : (|below_max) ? below_max : enable;
-      wire [CENTERS-1:0] over = (high & {CENTERS{|low}}) | (top & {CENTERS{|below_max}});
+  // The lowest links for the class, and among them the lowest for the last
+  // class, whose level counts the cells of every class. A link above one loop
+  // is over while another link in service is lower.
+  generate
+    for (e = 0; e < PAIRS; e = e + 1) begin : g_pair
+      localparam integer LAST = (e / CLASSES) * CLASSES + CLASSES - 1;
+      wire [CENTERS-1:0] own_idle = idle[e*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] own_low = low[e*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] own_below = low[e*CENTERS+:CENTERS] | high[e*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] own_best = (|own_idle) ? own_idle : (|own_low) ? own_low :
+          (|own_below) ? own_below : enable;
+      wire [CENTERS-1:0] all_idle = own_best & idle[LAST*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] all_low = own_best & low[LAST*CENTERS+:CENTERS];
+      wire [CENTERS-1:0] all_below = own_best
+          & (low[LAST*CENTERS+:CENTERS] | high[LAST*CENTERS+:CENTERS]);
+      wire [CENTERS-1:0] best = (|all_idle) ? all_idle : (|all_low) ? all_low :
+          (|all_below) ? all_below : own_best;
+      wire [CENTERS-1:0] over = (high[e*CENTERS+:CENTERS] & {CENTERS{|own_low}})
+          | (top[e*CENTERS+:CENTERS] & {CENTERS{|own_below}});
 
       always @(posedge clk) begin
         if (rst) begin

@@ -68,14 +68,24 @@ module tb_flo_im_level;
   task automatic check(input int flips[CENTERS]);
     for (int pair = 0; pair < PAIRS; pair++) begin
       int lowest;
+      int last;
+      int lowest_all;
       logic [CENTERS-1:0] want_best;
       logic [CENTERS-1:0] want_over;
+      last = (pair / CLASSES) * CLASSES + CLASSES - 1;
       lowest = 4;
       for (int j = 0; j < CENTERS; j++) begin
         if (enable[j] && seen(j, pair, flips) < lowest) lowest = seen(j, pair, flips);
       end
+      // ties go to the lowest level of the last class, which counts every class
+      lowest_all = 4;
       for (int j = 0; j < CENTERS; j++) begin
-        want_best[j] = enable[j] && seen(j, pair, flips) == lowest;
+        if (enable[j] && seen(j, pair, flips) == lowest && seen(j, last, flips) < lowest_all)
+          lowest_all = seen(j, last, flips);
+      end
+      for (int j = 0; j < CENTERS; j++) begin
+        want_best[j] = enable[j] && seen(j, pair, flips) == lowest
+            && (seen(j, last, flips) == lowest_all || lowest_all == int'(LEVEL_MAX));
         want_over[j] = enable[j] && seen(j, pair, flips) >= int'(LEVEL_HIGH)
             && lowest < seen(j, pair, flips);
       end
