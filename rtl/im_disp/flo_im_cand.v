@@ -269,9 +269,11 @@ module flo_im_cand #(
       assign free_other = free_req & ~free_pin;
       wire [CENTERS-1:0] free_away = (free_avoid && |free_other) ? free_other : free_req;
 
-      // lowest link backlog toward the destination first
+      // A queue placed after a hold or a move takes the lowest link backlog
+      // toward its destination first. Other free queues keep every link with
+      // credit, because a candidate held to fewer links costs the matching slots.
       wire [CENTERS-1:0] free_low = free_away & free_lowest;
-      wire [CENTERS-1:0] free_placed = (|free_low) ? free_low : free_away;
+      wire [CENTERS-1:0] free_placed = (free_avoid && |free_low) ? free_low : free_away;
 
       // Spread over the crosspoint banks of the destination's output module,
       // but only while at least two links are left, because a free candidate
