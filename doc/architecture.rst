@@ -272,6 +272,52 @@ gains. The counts per crosspoint bank are a placement hint only. They rise with
 every charge, fall with every return, and restart from 0 when their CM is
 resynchronized.
 
+Moves
+~~~~~
+
+Placement by the IM's own load cannot see the cells of other IMs, and a
+pinned queue that never drains never moves, so line-rate flows of two IMs to
+one OM can share one CM's link to it for good. Every CM therefore reports to
+every IM a level of its link backlog per (OM, class), and the dispatcher moves
+pinned queues off backlogged links (``flo_im_level``, ``flo_im_move``). The
+rule, its wait ``MOVE_WAIT`` and bound ``MOVE_BOUND`` are specified under
+Center-module moves in the interface specification.
+
+``flo_im_level`` decodes the lanes and registers the levels, and a cycle
+later, per (OM, class), the CMs in service with the lowest level (ties broken
+by the level of the last class) and the CMs above one loop while another is
+lower. Stage A reads those registers like the credit flags, so the levels add
+no logic to the matching chain. Stage A offers per (bank, class) one pinned
+queue in the move condition, picked round robin like the stalled queue of the
+hold rule, and ``flo_im_move`` counts per (bank, class) the slots in which
+there is one.
+
+The state of a move is kept per (OM, class) of the IM, not per queue: a busy
+flag, the bank and port of the moving queue and its age. A move is a hold
+through the hold port of ``flo_im_queue``, issued in write cycles because the
+hold rule issues its holds in read cycles, and a hold of the hold rule takes
+a free (OM, class) place as well. A move ends when its queue is no longer
+held, which is when its count reaches 0 and it is free, and is given up at
+``MOVE_BOUND`` by a release to ``flo_im_queue`` that clears the hold and the
+mark that keeps the queue off its old CM. A queue released that way keeps its
+pin and its cells, so a release cannot break order either.
+
+A free queue keeps the mark of its hold or move until it is granted to
+another CM, and such a queue is offered only to CMs other than its old one
+while one is in service, lowest level first. Other free queues are placed
+without levels. Placing every free queue by level put the free queues of many
+IMs on the same links with low levels under uniform load and delivered 0.9930
+of offered at C(4,4,4) without settling, against 1.0009 without it
+(``make test``, line ``uniform``).
+
+The wait of an IM grows with its number so that two IMs that share a link
+do not both move. A lower class that shares a link with a higher class at line
+rate gets no slot of it, so its move cannot finish, and the higher-class flow
+moves only when the level of the last class, which counts every class,
+reaches one loop at that link. A held lower-class queue sends no more cells,
+so that level may stay below one loop, and the pair can share the link until
+the higher-class flow pauses or its queue drains.
+
 Order holds because a queue has cells in at most one CM, the second invariant.
 All cells of a queue in the center stage sit in one CM location, which is a
 FIFO, and every CM-to-OM link has the same latency. A later cell can leave for
