@@ -52,17 +52,16 @@ module flo_im_move #(
   end
 
   // moves in progress, one per (output module, class)
-  reg  [MOD_PORTS*CLASSES*WAIT_W-1:0] count_reg;
-  reg  [MOD_PORTS*CLASSES*WAIT_W-1:0] count_next;
-  reg  [                   PAIRS-1:0] busy_reg;
-  reg  [                   PAIRS-1:0] busy_next;
-  reg  [              PAIRS*IN_W-1:0] bank_reg;
-  reg  [              PAIRS*IN_W-1:0] bank_next;
-  reg  [              PAIRS*IN_W-1:0] port_reg;
-  reg  [              PAIRS*IN_W-1:0] port_next;
-  reg  [             PAIRS*AGE_W-1:0] age_reg;
-  reg  [             PAIRS*AGE_W-1:0] age_next;
-  wire [                   PAIRS-1:0] moved_held;
+  reg     [ MOD_PORTS*CLASSES*WAIT_W-1:0] count_reg;
+  reg     [                    PAIRS-1:0] busy_reg;
+  reg     [               PAIRS*IN_W-1:0] bank_reg;
+  reg     [               PAIRS*IN_W-1:0] port_reg;
+  reg     [              PAIRS*AGE_W-1:0] age_reg;
+  wire    [                    PAIRS-1:0] moved_held;
+  reg     [MOD_PORTS*CLASSES*QUEUE_W-1:0] hold_queue_bp;
+  wire    [          PAIRS*MOD_PORTS-1:0] won_pair;
+  wire    [          PAIRS*MOD_PORTS-1:0] release_vld_pair;
+  integer                                 c;
 
   // held flag of the queue each move waits for, by bank and port
   genvar e;
@@ -85,121 +84,184 @@ module flo_im_move #(
     end
   endgenerate
 
-  integer b;
-  integer p;
-  integer f;
-  reg bank_used;
-  reg [SLICE_W-1:0] idx;
-  reg [MOD_W-1:0] om;
-  reg [IN_W-1:0] port;
-  reg [WAIT_W-1:0] count;
-  reg [AGE_W-1:0] age;
-  reg [IN_W-1:0] bank;
-  reg fire;
-  integer pair;
+  // per (bank, class): the offered queue's output module and whether it waited long enough
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] om_hot;
+  wire [MOD_PORTS*CLASSES*IN_W-1:0] om_port;
+  wire [MOD_PORTS*CLASSES-1:0] ready;
+  wire [MOD_PORTS*CLASSES-1:0] won;
+  wire [MOD_PORTS*CLASSES-1:0] fire;
+  wire [MOD_PORTS*MODULES-1:0] adopt_hot;
+  wire [MOD_PORTS*IN_W-1:0] adopt_port;
 
-  always @* begin
-    count_next = count_reg;
-    busy_next = busy_reg;
-    bank_next = bank_reg;
-    port_next = port_reg;
-    release_vld = {MOD_PORTS{1'b0}};
-    release_queue = {MOD_PORTS * QUEUE_W{1'b0}};
-    bank = {IN_W{1'b0}};
-    age_next = age_reg;
-    hold_vld = {MOD_PORTS{1'b0}};
-    hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
-    fire = 1'b0;
-    bank_used = 1'b0;
-    idx = {SLICE_W{1'b0}};
-    om = {MOD_W{1'b0}};
-    port = {IN_W{1'b0}};
-    count = {WAIT_W{1'b0}};
-    age = {AGE_W{1'b0}};
-    pair = 0;
+  genvar b;
+  genvar p;
+  genvar o;
+  generate
+    for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_bank
+      for (p = 0; p < CLASSES; p = p + 1) begin : g_class
+        localparam integer BP = b * CLASSES + p;
+        localparam [QUEUE_W-1:0] CLASS_QUEUE = p;
+        localparam [CLASSES-1:0] LOWER = (1 << p) - 1;
+        wire [SLICE_W-1:0] idx = cand_idx[BP*SLICE_W+:SLICE_W];
+        wire [ WAIT_W-1:0] count = count_reg[BP*WAIT_W+:WAIT_W];
+        for (o = 0; o < MODULES; o = o + 1) begin : g_om
+          assign om_hot[BP*MODULES+o] = in_module(idx, o);
+        end
+        assign om_port[BP*IN_W+:IN_W] = port_of(idx);
+        assign ready[BP] = load && cand_vld[BP] && idx != MC_IDX && count + 1'b1 >= wait_slots;
 
-    if (load) begin
-      // end a move once its queue is placed again, or give it up
-      for (f = 0; f < PAIRS; f = f + 1) begin
-        age  = age_reg[f*AGE_W+:AGE_W];
-        bank = bank_reg[f*IN_W+:IN_W];
-        if (busy_reg[f]) begin
-          if (age >= AGE_SETTLED && !moved_held[f]) begin
-            busy_next[f] = 1'b0;
-          end else if (age != AGE_LAST) begin
-            age_next[f*AGE_W+:AGE_W] = age + 1'b1;
-          end else if (!release_vld[bank]) begin
-            // a queue that could not drain is let go, and keeps its module
-            busy_next[f] = 1'b0;
-            release_vld[bank] = 1'b1;
-            release_queue[bank*QUEUE_W+:QUEUE_W] = queue_of(f, port_reg[f*IN_W+:IN_W]);
+        // one move per bank and slot, the lowest class first
+        assign fire[BP] = won[BP] && !(|(won[b*CLASSES+:CLASSES] & LOWER));
+
+        always @(posedge clk) begin
+          if (rst) count_reg[BP*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+          else if (load) begin
+            if (!cand_vld[BP] || fire[BP]) count_reg[BP*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+            else if (count + 1'b1 < wait_slots) count_reg[BP*WAIT_W+:WAIT_W] <= count + 1'b1;
           end
+        end
+
+        always @* begin
+          hold_queue_bp[BP*QUEUE_W+:QUEUE_W] = {{(QUEUE_W - SLICE_W) {1'b0}}, idx} * CLASSES_WIDE
+              + CLASS_QUEUE;
         end
       end
 
-      // start at most one move per bank and per (output module, class)
-      for (b = 0; b < MOD_PORTS; b = b + 1) begin
-        bank_used = 1'b0;
-        for (p = 0; p < CLASSES; p = p + 1) begin
-          idx = cand_idx[(b*CLASSES+p)*SLICE_W+:SLICE_W];
-          count = count_reg[(b*CLASSES+p)*WAIT_W+:WAIT_W];
-          om = om_of(idx);
-          port = port_of(idx, om);
-          pair = om * CLASSES + p;
-          fire = 1'b0;
-          if (!cand_vld[b*CLASSES+p]) begin
-            count_next[(b*CLASSES+p)*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
-          end else if (count + 1'b1 < wait_slots) begin
-            count_next[(b*CLASSES+p)*WAIT_W+:WAIT_W] = count + 1'b1;
-          end else if (!bank_used && idx != MC_IDX && !busy_next[pair] && !busy_reg[pair]) begin
-            fire = 1'b1;
-          end
-          if (fire) begin
-            bank_used = 1'b1;
-            count_next[(b*CLASSES+p)*WAIT_W+:WAIT_W] = {WAIT_W{1'b0}};
-            busy_next[pair] = 1'b1;
-            bank_next[pair*IN_W+:IN_W] = b[IN_W-1:0];
-            port_next[pair*IN_W+:IN_W] = port;
-            age_next[pair*AGE_W+:AGE_W] = {AGE_W{1'b0}};
-            hold_vld[b] = 1'b1;
-            hold_queue[b*QUEUE_W+:QUEUE_W] = {{(QUEUE_W - SLICE_W) {1'b0}}, idx} * CLASSES_WIDE
-                + p[QUEUE_W-1:0];
-          end
-        end
+      wire [SLICE_W-1:0] idx = adopt_idx[b*SLICE_W+:SLICE_W];
+      for (o = 0; o < MODULES; o = o + 1) begin : g_adopt
+        assign adopt_hot[b*MODULES+o] = adopt_vld[b] && idx != MC_IDX && in_module(idx, o);
       end
-    end else begin
-      // holds of the other rules, in read cycles
-      for (b = 0; b < MOD_PORTS; b = b + 1) begin
-        idx  = adopt_idx[b*SLICE_W+:SLICE_W];
-        om   = om_of(idx);
-        port = port_of(idx, om);
-        pair = om * CLASSES + {{(32 - CLASS_W) {1'b0}}, adopt_class[b*CLASS_W+:CLASS_W]};
-        if (adopt_vld[b] && idx != MC_IDX && !busy_next[pair]) begin
-          busy_next[pair] = 1'b1;
-          bank_next[pair*IN_W+:IN_W] = b[IN_W-1:0];
-          port_next[pair*IN_W+:IN_W] = port;
-          age_next[pair*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      assign adopt_port[b*IN_W+:IN_W] = port_of(idx);
+
+      // the hold of the fired class, if any
+      always @* begin
+        hold_vld[b] = |fire[b*CLASSES+:CLASSES];
+        hold_queue[b*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          if (fire[b*CLASSES+c])
+            hold_queue[b*QUEUE_W+:QUEUE_W] = hold_queue_bp[(b*CLASSES+c)*QUEUE_W+:QUEUE_W];
         end
       end
     end
-  end
+  endgenerate
+
+  // per (output module, class): the lowest bank that may start, and the end of a move
+  wire [PAIRS*MOD_PORTS-1:0] give_up;
+  genvar f;
+  generate
+    for (f = 0; f < PAIRS; f = f + 1) begin : g_move
+      localparam integer OM = f / CLASSES;
+      localparam integer CLS = f % CLASSES;
+      wire [MOD_PORTS-1:0] start_req;
+      wire [MOD_PORTS-1:0] adopt_req;
+      for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_req
+        localparam integer BP = b * CLASSES + CLS;
+        assign start_req[b] = ready[BP] && om_hot[BP*MODULES+OM] && !busy_reg[f];
+        assign adopt_req[b] = adopt_hot[b*MODULES+OM]
+            && adopt_class[b*CLASS_W+:CLASS_W] == CLS[CLASS_W-1:0] && !busy_reg[f];
+      end
+      wire [MOD_PORTS-1:0] start_gnt = start_req & ~(start_req - 1'b1);
+      wire [MOD_PORTS-1:0] adopt_gnt = adopt_req & ~(adopt_req - 1'b1);
+      for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_won
+        assign won_pair[f*MOD_PORTS+b] = start_gnt[b];
+      end
+
+      // a move starts where its bank fired
+      wire [MOD_PORTS-1:0] started;
+      for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_started
+        assign started[b] = start_gnt[b] && fire[b*CLASSES+CLS];
+      end
+
+      reg [IN_W-1:0] start_port;
+      reg [IN_W-1:0] start_bank;
+      reg [IN_W-1:0] taken_port;
+      reg [IN_W-1:0] taken_bank;
+      integer s;
+      always @* begin
+        start_port = {IN_W{1'b0}};
+        start_bank = {IN_W{1'b0}};
+        taken_port = {IN_W{1'b0}};
+        taken_bank = {IN_W{1'b0}};
+        for (s = 0; s < MOD_PORTS; s = s + 1) begin
+          if (started[s]) begin
+            start_port = om_port[(s*CLASSES+CLS)*IN_W+:IN_W];
+            start_bank = s[IN_W-1:0];
+          end
+          if (adopt_gnt[s]) begin
+            taken_port = adopt_port[s*IN_W+:IN_W];
+            taken_bank = s[IN_W-1:0];
+          end
+        end
+      end
+
+      wire [AGE_W-1:0] age = age_reg[f*AGE_W+:AGE_W];
+      wire done = busy_reg[f] && age >= AGE_SETTLED && !moved_held[f];
+      for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_give
+        assign give_up[f*MOD_PORTS+b] = busy_reg[f] && !done && age == AGE_LAST
+            && bank_reg[f*IN_W+:IN_W] == b;
+      end
+      wire released = |(give_up[f*MOD_PORTS+:MOD_PORTS] & release_vld_pair[f*MOD_PORTS+:MOD_PORTS]);
+
+      always @(posedge clk) begin
+        if (rst) begin
+          busy_reg[f] <= 1'b0;
+          bank_reg[f*IN_W+:IN_W] <= {IN_W{1'b0}};
+          port_reg[f*IN_W+:IN_W] <= {IN_W{1'b0}};
+          age_reg[f*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        end else if (load) begin
+          if (|started) begin
+            busy_reg[f] <= 1'b1;
+            bank_reg[f*IN_W+:IN_W] <= start_bank;
+            port_reg[f*IN_W+:IN_W] <= start_port;
+            age_reg[f*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+          end else if (done || released) begin
+            busy_reg[f] <= 1'b0;
+          end else if (busy_reg[f] && age != AGE_LAST) begin
+            age_reg[f*AGE_W+:AGE_W] <= age + 1'b1;
+          end
+        end else if (|adopt_gnt) begin
+          // holds of the other rules, in read cycles
+          busy_reg[f] <= 1'b1;
+          bank_reg[f*IN_W+:IN_W] <= taken_bank;
+          port_reg[f*IN_W+:IN_W] <= taken_port;
+          age_reg[f*AGE_W+:AGE_W] <= {AGE_W{1'b0}};
+        end
+      end
+    end
+  endgenerate
+
+  // a bank takes the pairs it won and lets go of one given-up move per slot,
+  // the lowest pair first
+  generate
+    for (b = 0; b < MOD_PORTS; b = b + 1) begin : g_release
+      wire [PAIRS-1:0] asks;
+      for (f = 0; f < PAIRS; f = f + 1) begin : g_ask
+        assign asks[f] = give_up[f*MOD_PORTS+b] && load;
+      end
+      wire [PAIRS-1:0] pick = asks & ~(asks - 1'b1);
+      for (f = 0; f < PAIRS; f = f + 1) begin : g_pick
+        assign release_vld_pair[f*MOD_PORTS+b] = pick[f];
+      end
+      for (p = 0; p < CLASSES; p = p + 1) begin : g_won
+        wire [MODULES-1:0] mine;
+        for (o = 0; o < MODULES; o = o + 1) begin : g_om
+          assign mine[o] = om_hot[(b*CLASSES+p)*MODULES+o] && won_pair[(o*CLASSES+p)*MOD_PORTS+b];
+        end
+        assign won[b*CLASSES+p] = |mine;
+      end
+      always @* begin
+        release_vld[b] = |asks;
+        release_queue[b*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+        for (c = 0; c < PAIRS; c = c + 1) begin
+          if (pick[c]) release_queue[b*QUEUE_W+:QUEUE_W] = queue_of(c, port_reg[c*IN_W+:IN_W]);
+        end
+      end
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    if (rst) begin
-      count_reg <= {MOD_PORTS * CLASSES * WAIT_W{1'b0}};
-      busy_reg  <= {PAIRS{1'b0}};
-      bank_reg  <= {PAIRS * IN_W{1'b0}};
-      port_reg  <= {PAIRS * IN_W{1'b0}};
-      age_reg   <= {PAIRS * AGE_W{1'b0}};
-      move_reg  <= 1'b0;
-    end else begin
-      count_reg <= count_next;
-      busy_reg  <= busy_next;
-      bank_reg  <= bank_next;
-      port_reg  <= port_next;
-      age_reg   <= age_next;
-      move_reg  <= |hold_vld;
-    end
+    if (rst) move_reg <= 1'b0;
+    else move_reg <= |hold_vld;
   end
 
   function automatic [WAIT_W-1:0] wait_of;
@@ -214,21 +276,20 @@ module flo_im_move #(
     end
   endfunction
 
-  // output module of a unicast destination, by compares with constants
-  function automatic [MOD_W-1:0] om_of;
+  // membership in an output module, by compares with constants
+  function automatic in_module;
     input [SLICE_W-1:0] slice_idx;
-    integer i;
+    input integer module_index;
+    integer low;
     begin
-      om_of = {MOD_W{1'b0}};
-      for (i = 1; i < MODULES; i = i + 1) begin
-        if ({{(32 - SLICE_W) {1'b0}}, slice_idx} >= i * MOD_PORTS) om_of = i[MOD_W-1:0];
-      end
+      low = module_index * MOD_PORTS;
+      in_module = {{(32 - SLICE_W) {1'b0}}, slice_idx} >= low
+          && {{(32 - SLICE_W) {1'b0}}, slice_idx} < low + MOD_PORTS;
     end
   endfunction
 
   function automatic [IN_W-1:0] port_of;
     input [SLICE_W-1:0] slice_idx;
-    input [MOD_W-1:0] module_index;
     integer i;
     /* verilator lint_off UNUSEDSIGNAL */
     // only the low bits of the difference are the port
@@ -238,7 +299,7 @@ module flo_im_move #(
       port_of = {IN_W{1'b0}};
       for (i = 0; i < MODULES; i = i + 1) begin
         diff = {{(32 - SLICE_W) {1'b0}}, slice_idx} - i * MOD_PORTS;
-        if ({{(32 - MOD_W) {1'b0}}, module_index} == i) port_of = diff[IN_W-1:0];
+        if (in_module(slice_idx, i)) port_of = diff[IN_W-1:0];
       end
     end
   endfunction
@@ -246,12 +307,12 @@ module flo_im_move #(
   // queue of a pair's destination port
   function automatic [QUEUE_W-1:0] queue_of;
     input integer pair_index;
-    input [IN_W-1:0] om_port;
+    input [IN_W-1:0] dest_port;
     /* verilator lint_off UNUSEDSIGNAL */
     integer number;
     /* verilator lint_on UNUSEDSIGNAL */
     begin
-      number = ((pair_index / CLASSES) * MOD_PORTS + {{(32 - IN_W) {1'b0}}, om_port}) * CLASSES
+      number = ((pair_index / CLASSES) * MOD_PORTS + {{(32 - IN_W) {1'b0}}, dest_port}) * CLASSES
           + pair_index % CLASSES;
       queue_of = number[QUEUE_W-1:0];
     end
