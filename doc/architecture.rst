@@ -311,12 +311,12 @@ of offered at C(4,4,4) without settling, against 1.0009 without it
 (``make test``, line ``uniform``).
 
 The wait of an IM grows with its number so that two IMs that share a link
-do not both move. ``flo_im_move`` also counts, per (bank, class), the slots
-since the last grant of that bank and class, taken from the grants of stage
-C, and counts toward a move only within ``MOVE_RECENT`` of one. A queue that
-gets no grant could not drain in a move, so a lower class starved on a link
-by a higher class at line rate leaves the move to the higher-class flow, which
-sees the backlog through the level of the last class.
+do not both move. A lower class that shares a link with a higher class at line
+rate gets no slot of it, so its move cannot finish, and the higher-class flow
+moves only when the level of the last class, which counts every class,
+reaches one loop at that link. A held lower-class queue sends no more cells,
+so that level may stay below one loop, and the pair can share the link until
+the higher-class flow pauses or its queue drains.
 
 Order holds because a queue has cells in at most one CM, the second invariant.
 All cells of a queue in the center stage sit in one CM location, which is a

@@ -328,13 +328,10 @@ both of these hold:
   the cells of every class, while another center module in service reports a
   lower level for the same (output module, class)
 - another center module in service has credit for its location
-- its bank was granted a cell of its class in the last ``MOVE_RECENT`` slots
 
 Each (bank, class) of an input module counts the consecutive slots in which
-one of its queues is in the condition, and the count restarts when none is
-and when a move starts. A queue whose cells cannot leave (a paused port, or a
-lower class behind a higher class at line rate) gets no grants, so it starts
-no move, and a higher-class flow on its link moves instead. When it reaches ``MOVE_WAIT`` slots, the queue starts a move: it is held,
+one of its queues is in the condition, and the count restarts only when none
+is. When it reaches ``MOVE_WAIT`` slots, the queue starts a move: it is held,
 so it gets no grant, until its cells have left the old center module and
 their returns have arrived. It is then placed as a free queue, on the center
 modules with the lowest level for its (output module, class), ties going to
@@ -349,7 +346,6 @@ Name                Value (slots)               Meaning
 ==================  ==========================  ===============================================
 ``MOVE_WAIT``       64 + 72 * b                 slots in the condition before IM b starts a move
 ``MOVE_BOUND``      64                          slots after which an unfinished move is given up
-``MOVE_RECENT``     10                          slots since the last grant of the bank and class
 ==================  ==========================  ===============================================
 
 ``MOVE_WAIT`` differs between two input modules by 72 slots, more than a
@@ -377,11 +373,10 @@ What a user can expect:
   center-to-output link are separated within about ``MOVE_WAIT`` of the
   earlier input module plus one drain, and then both run at line rate.
 - A flow of a lower class that shares a link with a higher class at line
-  rate gets no slot of it and starts no move. It is freed when the
-  higher-class flow moves, which needs the level of the last class at that
-  link to reach ``LEVEL_HIGH`` and another link to read lower. At m = 2 the
-  higher-class flow can only move to the one other link, so the pair may meet
-  again there.
+  rate gets no slot of it, so its own cells cannot drain and its move is given
+  up. It is freed only when the higher-class flow moves, which needs the level
+  of the last class at that link to reach ``LEVEL_HIGH``. Such a pair can
+  stay on one link for thousands of cycles.
 - A permutation at m = n (every input one flow at 0.95 to a distinct output)
   needs each output module's n flows and each input module's n flows on
   distinct center modules. The moves do not always reach such a placement,
