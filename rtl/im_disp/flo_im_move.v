@@ -14,8 +14,6 @@ module flo_im_move #(
     input  wire [                                  MOD_PORTS*CLASSES-1:0] cand_vld,
     input  wire [      MOD_PORTS*CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] cand_idx,
     input  wire [      MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
-    input  wire [                                          MOD_PORTS-1:0] grant_vld,
-    input  wire [    MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] grant_class,
     input  wire [                                          MOD_PORTS-1:0] adopt_vld,
     input  wire [              MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] adopt_idx,
     input  wire [    MOD_PORTS*((CLASSES > 1) ? $clog2(CLASSES) : 1)-1:0] adopt_class,
@@ -40,9 +38,6 @@ module flo_im_move #(
   localparam [QUEUE_W-1:0] CLASSES_WIDE = CLASSES_INT[QUEUE_W-1:0];
   localparam [AGE_W-1:0] AGE_LAST = MOVE_BOUND[AGE_W-1:0];
   localparam [AGE_W-1:0] AGE_SETTLED = 2;
-  localparam RECENT_SLOTS = CM_LOC_CAP_RESET + 1;
-  localparam RECENT_W = $clog2(RECENT_SLOTS + 1);
-  localparam [RECENT_W-1:0] RECENT_LAST = RECENT_SLOTS[RECENT_W-1:0];
   localparam integer PORTS_INT = PORTS;
   localparam [SLICE_W-1:0] MC_IDX = PORTS_INT[SLICE_W-1:0];
 
@@ -57,17 +52,16 @@ module flo_im_move #(
   end
 
   // moves in progress, one per (output module, class)
-  reg     [  MOD_PORTS*CLASSES*WAIT_W-1:0] count_reg;
-  reg     [MOD_PORTS*CLASSES*RECENT_W-1:0] recent_reg;
-  reg     [                     PAIRS-1:0] busy_reg;
-  reg     [                PAIRS*IN_W-1:0] bank_reg;
-  reg     [                PAIRS*IN_W-1:0] port_reg;
-  reg     [               PAIRS*AGE_W-1:0] age_reg;
-  wire    [                     PAIRS-1:0] moved_held;
-  reg     [ MOD_PORTS*CLASSES*QUEUE_W-1:0] hold_queue_bp;
-  wire    [           PAIRS*MOD_PORTS-1:0] won_pair;
-  wire    [           PAIRS*MOD_PORTS-1:0] release_vld_pair;
-  integer                                  c;
+  reg     [ MOD_PORTS*CLASSES*WAIT_W-1:0] count_reg;
+  reg     [                    PAIRS-1:0] busy_reg;
+  reg     [               PAIRS*IN_W-1:0] bank_reg;
+  reg     [               PAIRS*IN_W-1:0] port_reg;
+  reg     [              PAIRS*AGE_W-1:0] age_reg;
+  wire    [                    PAIRS-1:0] moved_held;
+  reg     [MOD_PORTS*CLASSES*QUEUE_W-1:0] hold_queue_bp;
+  wire    [          PAIRS*MOD_PORTS-1:0] won_pair;
+  wire    [          PAIRS*MOD_PORTS-1:0] release_vld_pair;
+  integer                                 c;
 
   // held flag of the queue each move waits for, by bank and port
   genvar e;
@@ -114,21 +108,7 @@ module flo_im_move #(
           assign om_hot[BP*MODULES+o] = in_module(idx, o);
         end
         assign om_port[BP*IN_W+:IN_W] = port_of(idx);
-        wire [RECENT_W-1:0] recent = recent_reg[BP*RECENT_W+:RECENT_W];
-        wire granted = grant_vld[b] && grant_class[b*CLASS_W+:CLASS_W] == p;
-
-        // A queue counts only while the bank and class were granted within
-        // one loop, so a paused or starved queue, which cannot drain, starts no move.
-        wire waiting = cand_vld[BP] && recent != RECENT_LAST;
-        assign ready[BP] = load && waiting && idx != MC_IDX && count + 1'b1 >= wait_slots;
-
-        always @(posedge clk) begin
-          if (rst) recent_reg[BP*RECENT_W+:RECENT_W] <= RECENT_LAST;
-          else if (load) begin
-            if (granted) recent_reg[BP*RECENT_W+:RECENT_W] <= {RECENT_W{1'b0}};
-            else if (recent != RECENT_LAST) recent_reg[BP*RECENT_W+:RECENT_W] <= recent + 1'b1;
-          end
-        end
+        assign ready[BP] = load && cand_vld[BP] && idx != MC_IDX && count + 1'b1 >= wait_slots;
 
         // one move per bank and slot, the lowest class first
         assign fire[BP] = won[BP] && !(|(won[b*CLASSES+:CLASSES] & LOWER));
@@ -136,7 +116,7 @@ module flo_im_move #(
         always @(posedge clk) begin
           if (rst) count_reg[BP*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
           else if (load) begin
-            if (!waiting || fire[BP]) count_reg[BP*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+            if (!cand_vld[BP] || fire[BP]) count_reg[BP*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
             else if (count + 1'b1 < wait_slots) count_reg[BP*WAIT_W+:WAIT_W] <= count + 1'b1;
           end
         end

@@ -30,9 +30,6 @@ module tb_flo_im_move;
   logic [MOD_PORTS*CLASSES-1:0] cand_vld;
   logic [MOD_PORTS*CLASSES*SLICE_W-1:0] cand_idx;
   logic [MOD_PORTS*QUEUES-1:0] q_held;
-  logic [MOD_PORTS-1:0] grant_vld;
-  logic [MOD_PORTS*CLASS_W-1:0] grant_class;
-  bit starve;
   logic [MOD_PORTS-1:0] adopt_vld;
   logic [MOD_PORTS*SLICE_W-1:0] adopt_idx;
   logic [MOD_PORTS*CLASS_W-1:0] adopt_class;
@@ -58,8 +55,6 @@ module tb_flo_im_move;
       .cand_vld  (cand_vld),
       .cand_idx  (cand_idx),
       .q_held       (q_held),
-      .grant_vld    (grant_vld),
-      .grant_class  (grant_class),
       .adopt_vld    (adopt_vld),
       .adopt_idx    (adopt_idx),
       .adopt_class  (adopt_class),
@@ -77,22 +72,6 @@ module tb_flo_im_move;
   int hold_slot[$];
   int pulses;
   int releases[$];
-
-  // an offered class of each bank is granted every slot, the classes in turn
-  always @* begin
-    grant_vld = '0;
-    grant_class = '0;
-    for (int b = 0; b < MOD_PORTS; b++) begin
-      for (int c = 0; c < CLASSES; c++) begin
-        int cls;
-        cls = (c + slot) % CLASSES;
-        if (!starve && cand_vld[b*CLASSES+cls] && !grant_vld[b]) begin
-          grant_vld[b] = 1'b1;
-          grant_class[b*CLASS_W+:CLASS_W] = CLASS_W'(cls);
-        end
-      end
-    end
-  end
 
   // the testbench holds a queue from its hold until it clears it
   always @(posedge clk) begin
@@ -154,7 +133,6 @@ module tb_flo_im_move;
     cand_vld = '0;
     cand_idx = '0;
     q_held = '0;
-    starve = 1'b0;
     adopt_vld = '0;
     adopt_idx = '0;
     adopt_class = '0;
@@ -162,14 +140,14 @@ module tb_flo_im_move;
     @(negedge clk);
     rst = 1'b0;
 
-    // a move starts after WAIT slots of the condition, counted from the first grant
+    // a move starts after WAIT slots of the condition, not before
     start = slot;
     offer(0, 1, 3);
-    slots(WAIT);
+    slots(WAIT - 1);
     expect_true(holds.size() == 0, "move before the wait");
     slots(1);
     expect_true(holds.size() == 1 && holds[0] == queue_of(0, 3, 1), "no move after the wait");
-    expect_true(hold_slot.size() == 1 && hold_slot[0] - start == WAIT, "move at the wrong slot");
+    expect_true(hold_slot.size() == 1 && hold_slot[0] - start == WAIT - 1, "move at the wrong slot");
     withdraw(0, 1);
     slots(1);
     expect_true(pulses == 1, "no move pulse");
@@ -184,7 +162,7 @@ module tb_flo_im_move;
     for (int n = 0; n < WAIT + 4 && holds.size() < 2; n++) slots(1);
     expect_true(holds.size() == 2 && holds[1] == queue_of(1, 2, 1), "no move once the first ended");
     expect_true(hold_slot.size() == 2 && hold_slot[1] >= due && hold_slot[1] >= start + WAIT - 1
-                && hold_slot[1] <= due + 3 + ((start + WAIT > due) ? start + WAIT - due : 0),
+                && hold_slot[1] <= due + 2 + ((start + WAIT > due) ? start + WAIT - due : 0),
                 "move at the wrong slot once the first ended");
     withdraw(1, 1);
 
@@ -192,7 +170,7 @@ module tb_flo_im_move;
     start = slot;
     offer(0, 1, 2);
     due = hold_slot[1] + MOVE_BOUND + 1;
-    if (start + WAIT > due) due = start + WAIT;
+    if (start + WAIT - 1 > due) due = start + WAIT - 1;
     slots(due - start - 2);
     expect_true(holds.size() == 2, "move before the bound");
     slots(4);
@@ -222,7 +200,7 @@ module tb_flo_im_move;
     // one move per bank and slot, another class of the bank follows
     offer(0, 0, 0);
     offer(0, 1, 1);
-    slots(WAIT + 3);
+    slots(WAIT + 1);
     expect_true(holds.size() == 6 && hold_slot[5] != hold_slot[4], "two moves of a bank in a slot");
     withdraw(0, 0);
     withdraw(0, 1);
@@ -246,16 +224,6 @@ module tb_flo_im_move;
     slots(WAIT + 4);
     expect_true(holds.size() == 7 && holds[6] == queue_of(0, 2, 0), "no move after the hold ended");
     withdraw(0, 0);
-
-    // a queue that gets no grant starts no move
-    q_held = '0;
-    slots(MOVE_BOUND + 4);
-    starve = 1'b1;
-    offer(1, 0, 3);
-    slots(2 * WAIT);
-    expect_true(holds.size() == 7, "a starved queue moved");
-    withdraw(1, 0);
-    starve = 1'b0;
 
     // multicast queues do not move
     q_held = '0;
