@@ -78,13 +78,17 @@ module flo_im_cand #(
       wire [SLICE-1:0] two;
       wire [SLICE-1:0] avoid;
       wire [SLICE*CENTERS-1:0] pin;
+      // class 0 takes its pinned queues from the turn pick, without this vector
+      /* verilator lint_off UNUSEDSIGNAL */
       wire [SLICE*CENTERS-1:0] cred1;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire [SLICE*CENTERS-1:0] cred2;
       wire [SLICE*CENTERS-1:0] empty;
       wire [SLICE*CENTERS-1:0] pool2;
       wire [SLICE*CENTERS-1:0] share2;
       wire [SLICE*CENTERS-1:0] spread;
       wire [SLICE*CENTERS-1:0] lowest;
+      wire [SLICE*CENTERS-1:0] placed;
       wire [SLICE-1:0] movable;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
@@ -146,10 +150,16 @@ module flo_im_cand #(
         assign any_credit[e] = |credit_here;
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
-        // a moved queue never goes back to the link it left while another is in service
-        wire elsewhere = |(cm_enable & ~pin_here);
-        wire away_credit = |(credit_here & ~pin_here);
-        assign free_elig[e] = base[e] && free[e] && ((avoid[e] && elsewhere) ? away_credit : any_credit[e]);
+        // A queue released by a hold or a move never goes back to the link it
+        // left while another is in service, and takes the lowest link backlog
+        // toward its destination first. The mask leaves out credit, so it is
+        // ready before the free pick.
+        wire [CENTERS-1:0] away = ~pin_here & cm_enable;
+        wire [CENTERS-1:0] away_low = away & lowest[e*CENTERS+:CENTERS];
+        wire [CENTERS-1:0] allowed = !(avoid[e] && |away) ? {CENTERS{1'b1}} :
+            (|away_low) ? away_low : away;
+        assign placed[e*CENTERS+:CENTERS] = room1 & allowed;
+        assign free_elig[e] = base[e] && free[e] && |(credit_here & allowed);
         assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);
       end
 
@@ -238,11 +248,7 @@ module flo_im_cand #(
       wire [CENTERS-1:0] free_empty;
       wire [CENTERS-1:0] free_pool2;
       wire [CENTERS-1:0] free_share2;
-      wire [CENTERS-1:0] free_pin;
-      wire [CENTERS-1:0] free_other;
       wire [CENTERS-1:0] free_light;
-      wire [CENTERS-1:0] free_lowest;
-      wire free_avoid = |(free_gnt & avoid);
 
       flo_rr_pick #(
           .WIDTH(SLICE)
@@ -255,25 +261,15 @@ module flo_im_cand #(
       );
 
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free
-        assign free_req[j] = cm_enable[j] && |(free_gnt & column(cred1, j));
+        assign free_req[j] = cm_enable[j] && |(free_gnt & column(placed, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
         assign free_empty[j] = |(free_gnt & column(empty, j));
         assign free_pool2[j] = |(free_gnt & column(pool2, j));
         assign free_share2[j] = |(free_gnt & column(share2, j));
-        assign free_pin[j] = |(free_gnt & column(pin, j));
         assign free_light[j] = |(free_gnt & column(spread, j));
-        assign free_lowest[j] = |(free_gnt & column(lowest, j));
       end
 
-      // a queue released by a hold or a move skips its old center module
-      assign free_other = free_req & ~free_pin;
-      wire [CENTERS-1:0] free_away = (free_avoid && |free_other) ? free_other : free_req;
-
-      // A queue placed after a hold or a move takes the lowest link backlog
-      // toward its destination first. Other free queues keep every link with
-      // credit, because a candidate held to fewer links costs the matching slots.
-      wire [CENTERS-1:0] free_low = free_away & free_lowest;
-      wire [CENTERS-1:0] free_placed = (free_avoid && |free_low) ? free_low : free_away;
+      wire [CENTERS-1:0] free_placed = free_req;
 
       // Spread over the crosspoint banks of the destination's output module,
       // but only while at least two links are left, because a free candidate
