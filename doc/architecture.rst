@@ -303,9 +303,11 @@ mark that keeps the queue off its old CM. A queue released that way keeps its
 pin and its cells, so a release cannot break order either.
 
 A free queue keeps the mark of its hold or move until it is granted to
-another CM, and such a queue is offered only to CMs other than its old one
-while one is in service, lowest level first. Other free queues are placed
-without levels. Placing every free queue by level put the free queues of many
+another CM. Stage A masks the credit flags of such a queue with the CMs in
+service other than its old one, and of those the ones with the lowest level
+if any, before the free pick. The mask holds no credit, so it is ready early
+and adds one AND to the path from the credit flags to the free-queue
+registers. Other free queues are placed without levels. Placing every free queue by level put the free queues of many
 IMs on the same links with low levels under uniform load and delivered 0.9930
 of offered at C(4,4,4) without settling, against 1.0009 without it
 (``make test``, line ``uniform``).

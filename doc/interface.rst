@@ -333,10 +333,11 @@ Each (bank, class) of an input module counts the consecutive slots in which
 one of its queues is in the condition, and the count restarts only when none
 is. When it reaches ``MOVE_WAIT`` slots, the queue starts a move: it is held,
 so it gets no grant, until its cells have left the old center module and
-their returns have arrived. It is then placed as a free queue, on the center
-modules with the lowest level for its (output module, class), ties going to
-the lowest level of (output module, c - 1), and never on the center module it
-left while another one is in service. Free queues that were not released by
+their returns have arrived. It is then placed as a free queue, never on the
+center module it left while another one is in service, and on the center
+modules in service with the lowest level for its (output module, class), ties
+going to the lowest level of (output module, c - 1). It waits for credit
+there rather than take another center module. Free queues that were not released by
 a move or a hold are placed as before, without levels, because a free queue
 held to fewer links costs the matching slots. Each move start pulses
 ``m_move`` of the dispatcher for one cycle and adds 1 to ``MOVE_COUNT``.
