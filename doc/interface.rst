@@ -385,6 +385,10 @@ What a user can expect:
   offered load.
 - Parked pairs are not moved, and the rule for flows beside parked pairs
   above is unchanged by moves.
+- Multicast queues never move. Two line-rate multicast flows of different
+  input modules whose queues are pinned to one center module share its links
+  to the output modules their groups have in common, at half rate each, as
+  long as both stay backlogged.
 
 A poisoned cell (an uncorrectable error was found in its data) is never sent.
 The egress discards it when it would be served and counts it in
