@@ -771,3 +771,56 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - None needed. The CM is out of service until the fence ends.
      - the fence and containment lines above, with the same result lines
+   * - J8
+     - At m = n a permutation uses every link of each IM, so a queue moved
+       off a shared CM link lands on a link that another bank of its IM
+       already uses. Both flows then run at half rate, neither link to an
+       OM reads ``LEVEL_HIGH``, and no move follows.
+     - serious
+     - None in this build. The hold rule for a link shared by two banks
+       while another link idles is the only remedy, and it does not always
+       fire. Permutation lines at m = n stay listed.
+     - ``permutation.shift``, ``permutation.random`` and their seeds,
+       listed in ``dv/tests/known_issues.txt``
+   * - J9
+     - At m = 2 a starved lower-class flow starts a move at once after each
+       one is given up, and after the higher-class flow moves it follows it
+       to the only other CM.
+     - serious
+     - The count of a (bank, class) restarts when a move starts. Counting
+       only while the bank and class were granted within one loop was built
+       and taken back, because it lowered ``uniform.c222`` on seed 3 to
+       0.9886 of offered, not steady, against 0.9902 without it.
+     - ``om_fan_in.c222``, listed
+   * - J10
+     - A paused queue at its cap is in the move condition when a shared link
+       beside it reads ``LEVEL_HIGH``, so it can take its IM's move of that
+       (OM, class) and delay the move of the flow that needs it.
+     - serious
+     - The same grant condition would fix it and was taken back (J9). A move
+       of a queue that cannot drain is given up after ``MOVE_BOUND`` slots.
+     - ``pause_parked.three``, ``pause_in_turn``
+   * - J11
+     - Two IMs whose counts start 72 slots apart reach their waits in the
+       same slot and move together.
+     - minor
+     - None in this build. They separate at the next round.
+     - ``om_fan_in``
+   * - J12
+     - A level lane stuck at zero is a valid codeword of every level
+       ``LEVEL_IDLE``, and uncorrectable lanes are not counted.
+     - minor
+     - None in the dispatcher, which only decodes the lane.
+     - none
+   * - J13
+     - Multicast queues never move, so two line-rate multicast flows pinned
+       to one CM share its links for good.
+     - minor
+     - Stated in the interface specification (Center-module moves).
+     - none
+   * - J14
+     - A higher-class flow at line rate starves lower classes on every link
+       it is placed on and moves about every 100 slots without gain.
+     - minor
+     - None in this build.
+     - none
