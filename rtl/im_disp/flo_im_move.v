@@ -108,7 +108,7 @@ module flo_im_move #(
           assign om_hot[BP*MODULES+o] = in_module(idx, o);
         end
         assign om_port[BP*IN_W+:IN_W] = port_of(idx);
-        assign ready[BP] = load && cand_vld[BP] && idx != MC_IDX && count + 1'b1 >= wait_slots;
+        assign ready[BP] = cand_vld[BP] && idx != MC_IDX && count + 1'b1 >= wait_slots;
 
         // one move per bank and slot, the lowest class first
         assign fire[BP] = won[BP] && !(|(won[b*CLASSES+:CLASSES] & LOWER));
@@ -135,7 +135,7 @@ module flo_im_move #(
 
       // the hold of the fired class, if any
       always @* begin
-        hold_vld[b] = |fire[b*CLASSES+:CLASSES];
+        hold_vld[b] = load && |fire[b*CLASSES+:CLASSES];
         hold_queue[b*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
         for (c = 0; c < CLASSES; c = c + 1) begin
           if (fire[b*CLASSES+c])
