@@ -13,6 +13,7 @@ module flo_im_cand #(
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_held,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_avoid,
+    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_moved,
     input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
     input  wire [                            CLASSES*MODULES-1:0] mc_after,
@@ -151,13 +152,15 @@ module flo_im_cand #(
         assign stalled[e] = base[e] && !free[e] && any_credit[e]
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
         // A queue released by a hold or a move never goes back to the link it
-        // left while another is in service, and takes the lowest link backlog
-        // toward its destination first. The mask leaves out credit, so it is
-        // ready before the free pick.
+        // left while another is in service, and a moved queue takes the lowest
+        // link backlog toward its destination first. A queue of the hold
+        // rules is placed by load only, because a starved queue would follow
+        // the line-rate flow that starved it, whose link reads idle. The mask
+        // leaves out credit, so it is ready before the free pick.
         wire [CENTERS-1:0] away = ~pin_here & cm_enable;
         wire [CENTERS-1:0] away_low = away & lowest[e*CENTERS+:CENTERS];
         wire [CENTERS-1:0] allowed = !(avoid[e] && |away) ? {CENTERS{1'b1}} :
-            (|away_low) ? away_low : away;
+            (q_moved[Q] && |away_low) ? away_low : away;
         assign placed[e*CENTERS+:CENTERS] = room1 & allowed;
         assign free_elig[e] = base[e] && free[e] && |(credit_here & allowed);
         assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);
@@ -184,6 +187,9 @@ module flo_im_cand #(
           after_room_reg[p*CENTERS+:CENTERS] <= next_room;
         end
       end
+
+      wire [  SLICE-1:0] turn_gnt;
+      wire [SLICE_W-1:0] turn_idx;
 
       // pinned queues, one pick per center module
       for (j = 0; j < CENTERS; j = j + 1) begin : g_pinned
@@ -234,8 +240,6 @@ module flo_im_cand #(
       end
 
       // free queues, one pick per class, offered to every center module with room
-      wire [SLICE-1:0] turn_gnt;
-      wire [SLICE_W-1:0] turn_idx;
       /* verilator lint_off UNUSEDSIGNAL */
       // a free pick is found from its one-hot grant
       wire turn_any;

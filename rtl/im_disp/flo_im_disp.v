@@ -4,7 +4,8 @@ module flo_im_disp #(
     parameter MODULES = 8,
     parameter CLASSES = 4,
     parameter HOLD_SLOTS = 5,
-    parameter URGENT_SLOTS = 64
+    parameter URGENT_SLOTS = 64,
+    parameter QUIET_SLOTS = 16
 ) (
     input  wire                                                           clk,
     input  wire                                                           rst,
@@ -39,6 +40,9 @@ module flo_im_disp #(
   localparam [HOLD_W-1:0] HOLD_FIRE = HOLD_FIRE_INT[HOLD_W-1:0];
   localparam [HOLD_W-1:0] HOLD_STEP = 2;
   localparam URGENT_W = $clog2(URGENT_SLOTS + 1);
+  localparam QUIET_W = $clog2(QUIET_SLOTS + 1);
+  localparam integer QUIET_SLOTS_INT = QUIET_SLOTS;
+  localparam [QUIET_W-1:0] QUIET_FULL = QUIET_SLOTS_INT[QUIET_W-1:0];
   localparam integer PORTS_INT = PORTS;
   localparam integer UC_INT = UC_QUEUES;
   localparam integer CLASSES_INT = CLASSES;
@@ -65,6 +69,7 @@ module flo_im_disp #(
   wire [MOD_PORTS*QUEUES-1:0] q_free;
   wire [MOD_PORTS*QUEUES-1:0] q_held;
   wire [MOD_PORTS*QUEUES-1:0] q_avoid;
+  wire [MOD_PORTS*QUEUES-1:0] q_moved;
   wire [MOD_PORTS*QUEUES*CENTERS-1:0] q_pin;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_omset;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_after;
@@ -94,6 +99,7 @@ module flo_im_disp #(
   wire [MOD_PORTS*QUEUE_W-1:0] move_hold_queue;
   wire [MOD_PORTS-1:0] hold_vld;
   wire [MOD_PORTS*QUEUE_W-1:0] hold_queue;
+  wire [MOD_PORTS-1:0] hold_moved = ~rule_hold_vld;
   reg [CENTERS-1:0] charge_vld;
   reg [CENTERS-1:0] charge_mc;
   reg [CENTERS*CLASS_W-1:0] charge_class;
@@ -116,6 +122,7 @@ module flo_im_disp #(
       .take_link    (take_link),
       .hold_vld     (hold_vld),
       .hold_queue   (hold_queue),
+      .hold_moved   (hold_moved),
       .release_vld  (release_vld),
       .release_queue(release_queue),
       .ret_vld      (ret_vld),
@@ -127,6 +134,7 @@ module flo_im_disp #(
       .q_free       (q_free),
       .q_held       (q_held),
       .q_avoid      (q_avoid),
+      .q_moved      (q_moved),
       .q_pin        (q_pin),
       .mc_omset     (mc_omset),
       .mc_after     (mc_after),
@@ -316,58 +324,59 @@ module flo_im_disp #(
           .MODULES  (MODULES),
           .CLASSES  (CLASSES)
       ) u_cand (
-          .clk           (clk),
-          .rst           (rst),
-          .load          (load_a),
-          .cm_enable     (en_in_reg),
-          .q_nonempty    (q_nonempty[a*QUEUES+:QUEUES]),
-          .q_two         (q_two[a*QUEUES+:QUEUES]),
-          .q_free        (q_free[a*QUEUES+:QUEUES]),
-          .q_held        (q_held[a*QUEUES+:QUEUES]),
-          .q_avoid       (q_avoid[a*QUEUES+:QUEUES]),
-          .q_pin         (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
-          .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
-          .mc_after      (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
-          .mc_turn       (turn),
-          .rank          (rank_reg),
-          .light         (light),
-          .best          (level_best),
-          .over          (level_over),
-          .no_move       (repair),
-          .cred1_uc      (cred1_uc),
-          .cred2_uc      (cred2_uc),
-          .cred1_mc      (cred1_mc),
-          .cred2_mc      (cred2_mc),
-          .empty_uc      (empty_uc),
-          .pool_two      (pool_two),
-          .share_two     (share_two),
-          .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
-          .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
-          .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_idx_reg   (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
-          .pin_two_reg   (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_cred2_reg (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_empty_reg (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_pool2_reg (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_share2_reg(pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_oms_reg   (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
-          .free_vld_reg  (free_vld[AC+:CLASSES]),
-          .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .free_two_reg  (free_two[AC+:CLASSES]),
-          .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_empty_reg(free_empty[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_pool2_reg(free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .clk            (clk),
+          .rst            (rst),
+          .load           (load_a),
+          .cm_enable      (en_in_reg),
+          .q_nonempty     (q_nonempty[a*QUEUES+:QUEUES]),
+          .q_two          (q_two[a*QUEUES+:QUEUES]),
+          .q_free         (q_free[a*QUEUES+:QUEUES]),
+          .q_held         (q_held[a*QUEUES+:QUEUES]),
+          .q_avoid        (q_avoid[a*QUEUES+:QUEUES]),
+          .q_moved        (q_moved[a*QUEUES+:QUEUES]),
+          .q_pin          (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
+          .mc_omset       (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
+          .mc_after       (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
+          .mc_turn        (turn),
+          .rank           (rank_reg),
+          .light          (light),
+          .best           (level_best),
+          .over           (level_over),
+          .no_move        (repair),
+          .cred1_uc       (cred1_uc),
+          .cred2_uc       (cred2_uc),
+          .cred1_mc       (cred1_mc),
+          .cred2_mc       (cred2_mc),
+          .empty_uc       (empty_uc),
+          .pool_two       (pool_two),
+          .share_two      (share_two),
+          .claim_keep     (claim_keep[a*CENTERS+:CENTERS]),
+          .pin_ptr        (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
+          .free_ptr       (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .pin_vld_reg    (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_idx_reg    (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
+          .pin_two_reg    (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_cred2_reg  (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_empty_reg  (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_pool2_reg  (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_share2_reg (pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_oms_reg    (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
+          .free_vld_reg   (free_vld[AC+:CLASSES]),
+          .free_idx_reg   (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .free_two_reg   (free_two[AC+:CLASSES]),
+          .free_req_reg   (free_req[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_least_reg (free_least[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_cred2_reg (free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_empty_reg (free_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_pool2_reg (free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_share2_reg(free_share2[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
-          .stall_vld_reg (stall_vld[AC+:CLASSES]),
-          .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .after_oms_reg (after_oms[AC*MODULES+:CLASSES*MODULES]),
-          .after_room_reg(after_room[AC*CENTERS+:CLASSES*CENTERS]),
-          .move_vld_reg  (move_vld[AC+:CLASSES]),
-          .move_idx_reg  (move_idx[AC*SLICE_W+:CLASSES*SLICE_W])
+          .free_oms_reg   (free_oms[AC*MODULES+:CLASSES*MODULES]),
+          .stall_vld_reg  (stall_vld[AC+:CLASSES]),
+          .stall_idx_reg  (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .after_oms_reg  (after_oms[AC*MODULES+:CLASSES*MODULES]),
+          .after_room_reg (after_room[AC*CENTERS+:CLASSES*CENTERS]),
+          .move_vld_reg   (move_vld[AC+:CLASSES]),
+          .move_idx_reg   (move_idx[AC*SLICE_W+:CLASSES*SLICE_W])
       );
     end
   endgenerate
@@ -492,6 +501,22 @@ module flo_im_disp #(
       .idle_reg       (c_idle)
   );
 
+  // After a move is given up, the bank's credit rule waits, so the queue
+  // stays on its link once the flow that starved it has moved away.
+  reg [MOD_PORTS*QUIET_W-1:0] quiet_reg;
+  integer qb;
+  always @(posedge clk) begin
+    if (rst) begin
+      quiet_reg <= {MOD_PORTS * QUIET_W{1'b0}};
+    end else begin
+      for (qb = 0; qb < MOD_PORTS; qb = qb + 1) begin
+        if (release_vld[qb]) quiet_reg[qb*QUIET_W+:QUIET_W] <= QUIET_FULL;
+        else if (load_d && quiet_reg[qb*QUIET_W+:QUIET_W] != 0)
+          quiet_reg[qb*QUIET_W+:QUIET_W] <= quiet_reg[qb*QUIET_W+:QUIET_W] - 1'b1;
+      end
+    end
+  end
+
   // stage d: write the tables and drive the grants
   reg [MOD_PORTS*HOLD_W-1:0] watch_reg;
   reg [MOD_PORTS*HOLD_W-1:0] watch_next;
@@ -554,7 +579,7 @@ module flo_im_disp #(
 
       // hold a queue stuck without credit while another module has room
       watch = watch_reg[b*HOLD_W+:HOLD_W];
-      cond  = c_stall[b];
+      cond  = c_stall[b] && quiet_reg[b*QUIET_W+:QUIET_W] == 0;
       if (load_d) begin
         // counts up two per stalled slot and down one per other slot, because
         // returning credit keeps the stall flickering

@@ -14,6 +14,7 @@ module flo_im_queue #(
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] take_link,
     input  wire [                                            MOD_PORTS-1:0] hold_vld,
     input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
+    input  wire [                                            MOD_PORTS-1:0] hold_moved,
     input  wire [                                            MOD_PORTS-1:0] release_vld,
     input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] release_queue,
     input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
@@ -25,6 +26,7 @@ module flo_im_queue #(
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_avoid,
+    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_moved,
     output wire [MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_omset,
     output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_after,
@@ -163,6 +165,7 @@ module flo_im_queue #(
       wire [QUEUES-1:0] free;
       wire [QUEUES-1:0] held;
       wire [QUEUES-1:0] avoid;
+      wire [QUEUES-1:0] moved;
       wire [QUEUES*CENTERS-1:0] pin;
 
       for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
@@ -177,6 +180,7 @@ module flo_im_queue #(
         reg [CM_W-1:0] pin_reg;
         reg held_reg;
         reg avoid_reg;
+        reg moved_reg;
         wire [INFLIGHT_W-1:0] returned;
         wire enq = enq_vld[a] && eq == q;
         wire take = take_vld[a] && tq == q;
@@ -211,6 +215,7 @@ module flo_im_queue #(
             pin_reg <= {CM_W{1'b0}};
             held_reg <= 1'b0;
             avoid_reg <= 1'b0;
+            moved_reg <= 1'b0;
           end else begin
             count_reg <= count_next;
             // Resynchronization of the pinned module. A free queue keeps its old
@@ -224,6 +229,7 @@ module flo_im_queue #(
             // module, so only a move or a release clears the mark
             if ((take && tl != pin_reg) || unhold) avoid_reg <= 1'b0;
             else if (hold) avoid_reg <= 1'b1;
+            if (hold) moved_reg <= hold_moved[a];
           end
         end
 
@@ -232,6 +238,7 @@ module flo_im_queue #(
         assign free[q] = inflight_reg == 0;
         assign held[q] = held_reg;
         assign avoid[q] = avoid_reg;
+        assign moved[q] = moved_reg;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_pin
           assign pin[q*CENTERS+j] = pin_reg == j;
         end
@@ -243,6 +250,7 @@ module flo_im_queue #(
       assign q_free[a*QUEUES+:QUEUES] = free;
       assign q_held[a*QUEUES+:QUEUES] = held;
       assign q_avoid[a*QUEUES+:QUEUES] = avoid;
+      assign q_moved[a*QUEUES+:QUEUES] = moved;
       assign q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS] = pin;
     end
   endgenerate
