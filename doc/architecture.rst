@@ -304,9 +304,10 @@ mark that keeps the queue off its old CM. A queue released that way keeps its
 pin and its cells, so a release cannot break order either.
 
 A free queue keeps the mark of its hold or move until it is granted to
-another CM. Stage A masks the credit flags of such a queue with the CMs in
-service other than its old one, and of those the ones with the lowest level
-if any, before the free pick. The mask holds no credit, so it is ready early
+another CM, and ``flo_im_queue`` keeps beside the mark whether it was set by
+a move or by the hold rule. Stage A masks the credit flags of such a queue
+with the CMs in service other than its old one, and for a moved queue, of
+those the ones with the lowest level if any, before the free pick. The mask holds no credit, so it is ready early
 and adds one AND to the path from the credit flags to the free-queue
 registers. Other free queues are placed without levels. Placing every free queue by level put the free queues of many
 IMs on the same links with low levels under uniform load and delivered 0.9930
@@ -315,11 +316,19 @@ of offered at C(4,4,4) without settling, against 1.0009 without it
 
 The wait of an IM grows with its number so that two IMs that share a link
 do not both move. A lower class that shares a link with a higher class at line
-rate gets no slot of it, so its move cannot finish, and the higher-class flow
-moves only when the level of the last class, which counts every class,
-reaches one loop at that link. A held lower-class queue sends no more cells,
-so that level may stay below one loop, and the pair can share the link until
-the higher-class flow pauses or its queue drains.
+rate gets no slot of it, so its move cannot finish and is given up, and the
+higher-class flow moves when the level of the last class, which counts every
+class, reaches one loop at that link. The lower-class queue must then stay
+where it is. Its location is still full when the higher-class flow leaves, so
+the hold rule for a queue without credit would hold it again within a few
+slots, it would drain at full rate and be placed on the least-loaded CM,
+which is often the CM the higher-class flow has just taken, because the two
+IMs see the same loads. Placed by level it would go there too, because a
+line-rate flow leaves no cells waiting on its link. The hold rule of a bank
+therefore holds nothing for ``HOLD_QUIET`` (16) slots after a move of the
+bank is given up, and a queue held by the hold rule is placed by load. In
+``permutation.shift.c484`` this raised the worst flow from 0.1048 to 0.9990
+with no move in the window, and in ``om_fan_in.c222`` from 0.10 to 1.000.
 
 Order holds because a queue has cells in at most one CM, the second invariant.
 All cells of a queue in the center stage sit in one CM location, which is a

@@ -777,21 +777,28 @@ now in the design or the reason for none, and the test or run that covers it.
        already uses. Both flows then run at half rate, neither link to an
        OM reads ``LEVEL_HIGH``, and no move follows.
      - serious
-     - None in this build. The hold rule for a link shared by two banks
-       while another link idles is the only remedy, and it does not always
-       fire. Permutation lines at m = n stay listed.
-     - ``permutation.shift``, ``permutation.random`` and their seeds,
-       listed in ``dv/tests/known_issues.txt``
+     - Partly. A queue released by the hold rule is placed by load, without
+       levels, and the credit hold of a bank waits 16 slots after a given-up
+       move. ``permutation.random`` and its seeds rose from 0.2106, 0.8286
+       and 0.3692 to 0.6178, 0.9995 and 0.9306, and ``permutation.shift.s2``
+       passes. Holding the resident queue of the shared link instead of the
+       one just placed is not built, and ``permutation.shift`` and its first
+       seed stay near their old figures (0.8791, 0.4772).
+     - ``permutation.shift``, ``permutation.random`` and their seeds, the
+       failing ones listed in ``dv/tests/known_issues.txt``
    * - J9
      - At m = 2 a starved lower-class flow starts a move at once after each
        one is given up, and after the higher-class flow moves it follows it
        to the only other CM.
      - serious
-     - The count of a (bank, class) restarts when a move starts. Counting
-       only while the bank and class were granted within one loop was built
-       and taken back, because it lowered ``uniform.c222`` on seed 3 to
-       0.9886 of offered, not steady, against 0.9902 without it.
-     - ``om_fan_in.c222``, listed
+     - The credit hold rule of a bank holds nothing for 16 slots after a
+       move of the bank is given up, and a queue released by the hold rule
+       is placed by load, so the starved queue stays on its link when the
+       higher-class flow moves. A grant condition per queue (two flags aged
+       every 8 slots) was built and taken back, because it lowered
+       ``uniform.c222`` on seeds 60 and 2 to 0.9882 and 0.9883 over steady
+       windows, against 0.9905 and 0.9951 without it.
+     - ``om_fan_in.c222`` (1.000), ``permutation.shift.c484`` (0.9990)
    * - J10
      - A paused queue at its cap is in the move condition when a shared link
        beside it reads ``LEVEL_HIGH``, so it can take its IM's move of that

@@ -337,16 +337,23 @@ their returns have arrived. It is then placed as a free queue, never on the
 center module it left while another one is in service, and on the center
 modules in service with the lowest level for its (output module, class), ties
 going to the lowest level of (output module, c - 1). It waits for credit
-there rather than take another center module. Free queues that were not released by
-a move or a hold are placed as before, without levels, because a free queue
-held to fewer links costs the matching slots. Each move start pulses
+there rather than take another center module. Each move start pulses
 ``m_move`` of the dispatcher for one cycle and adds 1 to ``MOVE_COUNT``.
+
+A queue released by the hold rule (Dispatch in the design manual) is also
+kept off the center module it left, but is otherwise placed without levels,
+like every other free queue. A queue held because a higher-class flow at line
+rate took its link would otherwise follow that flow to its next center
+module, whose link reads ``LEVEL_IDLE`` because a line-rate flow leaves no
+cells waiting. Free queues are placed without levels because a free queue
+held to fewer links costs the matching slots.
 
 ==================  ==========================  ===============================================
 Name                Value (slots)               Meaning
 ==================  ==========================  ===============================================
 ``MOVE_WAIT``       64 + 72 * b                 slots in the condition before IM b starts a move
 ``MOVE_BOUND``      64                          slots after which an unfinished move is given up
+``HOLD_QUIET``      16                          slots after a give-up in which the bank's credit hold is off
 ==================  ==========================  ===============================================
 
 ``MOVE_WAIT`` differs between two input modules by 72 slots, more than a
@@ -357,7 +364,10 @@ moving, and a bank starts at most one move per slot. A hold of the hold rule
 (Dispatch in the design manual) takes that place too while it is free. A move
 that has not finished after ``MOVE_BOUND`` slots is given up: the queue is
 released, stays pinned and gets grants to its center module again, and the
-place is free for another queue. A queue pinned to a center module under
+place is free for another queue. For ``HOLD_QUIET`` slots after a give-up,
+the hold rule for a queue without credit on its center module holds no queue
+of that bank, so a starved queue whose move was given up stays on its link
+once the flow that starved it has moved away. A queue pinned to a center module under
 repair never starts a move, and multicast queues never move.
 
 A move costs its flow one drain of its cells in the old center module, at
@@ -375,9 +385,10 @@ What a user can expect:
   earlier input module plus one drain, and then both run at line rate.
 - A flow of a lower class that shares a link with a higher class at line
   rate gets no slot of it, so its own cells cannot drain and its move is given
-  up. It is freed only when the higher-class flow moves, which needs the level
-  of the last class at that link to reach ``LEVEL_HIGH``. Such a pair can
-  stay on one link for thousands of cycles.
+  up. It is freed when the higher-class flow moves, on the level of the last
+  class at that link, after about ``MOVE_WAIT`` of that flow's input module
+  plus one drain. The lower-class flow then keeps its link and runs at its
+  offered load.
 - A permutation at m = n (every input one flow at 0.95 to a distinct output)
   needs each output module's n flows and each input module's n flows on
   distinct center modules. The moves do not always reach such a placement,
