@@ -27,6 +27,7 @@ module flo_im_cand #(
     input  wire [                            CENTERS*MODULES-1:0] pool_two,
     input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
     input  wire [                                    CENTERS-1:0] claim_keep,
+    input  wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open,
     input  wire                                                   urgent0,
     input  wire                                                   turn_kept,
     input  wire [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_ptr,
@@ -87,6 +88,7 @@ module flo_im_cand #(
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
+      wire [SLICE-1:0] open;
       wire [SLICE-1:0] free_elig;
       /* verilator lint_off UNUSEDSIGNAL */
       // only class 0 has a turn
@@ -104,6 +106,7 @@ module flo_im_cand #(
         if (e < PORTS) begin : g_uc
           assign base[e] = q_nonempty[Q] && !q_held[Q];
           assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
+          assign open[e] = sum_open[((e/MOD_PORTS)*(MOD_PORTS+1)+e%MOD_PORTS)*CLASSES+p];
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
@@ -116,6 +119,7 @@ module flo_im_cand #(
           // a multicast cell needs room in every crosspoint bank of its set
           assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
           assign oms[e*MODULES+:MODULES] = omset;
+          assign open[e] = 1'b1;
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
@@ -135,7 +139,12 @@ module flo_im_cand #(
         assign avoid[e] = q_avoid[Q];
         assign pin[e*CENTERS+:CENTERS] = pin_here;
         assign any_credit[e] = |credit_here;
-        assign stalled[e] = base[e] && !free[e] && any_credit[e]
+        // A queue waiting on a summed cap that cells of its location in other
+        // CMs share is not stalled, because a move would give it only the
+        // reserved cell of another CM and cost a drain of its own.
+        wire [CENTERS-1:0] held_in = ~empty[e*CENTERS+:CENTERS];
+        wire shared = |(held_in & (held_in - 1'b1));
+        assign stalled[e] = base[e] && !free[e] && any_credit[e] && (open[e] || !shared)
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
         assign free_elig[e] = base[e] && free[e] && any_credit[e];
         assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);

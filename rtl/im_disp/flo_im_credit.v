@@ -28,6 +28,7 @@ module flo_im_credit #(
     output wire [                                       CENTERS*16-1:0] load,
     output wire [                                          CENTERS-1:0] load_zero,
     output reg  [                                  CENTERS*MODULES-1:0] light_reg,
+    output wire [MODULES*(MOD_PORTS+1)*CLASSES*$clog2(2*MOD_PORTS+1)-1:0] sum_room,
     output wire                                                         fatal
 );
 
@@ -40,6 +41,9 @@ module flo_im_credit #(
   localparam LOAD_W = 16;
   localparam TOTAL_W = $clog2(CENTERS * CM_CLASS_SHARE + 1);
   localparam BANK_W = $clog2(BANK_LOCS + CM_POOL + 2);
+  localparam ROOM_W = $clog2(2 * MOD_PORTS + 1);
+  localparam integer ROOM_INT = 2 * MOD_PORTS;
+  localparam [CAP_W-1:0] ROOM_MAX = ROOM_INT[CAP_W-1:0];
   localparam integer SPREAD_INT = SPREAD;
   localparam [BANK_W:0] SPREAD_WIDE = SPREAD_INT[BANK_W:0];
   localparam integer USED_MAX_INT = CM_CLASS_SHARE + 1;
@@ -295,8 +299,6 @@ module flo_im_credit #(
           assign held_cells[j*USED_W+:USED_W] = pool_held[((j*MODULES+o)*BANK_LOCS+l)*USED_W+:USED_W];
         end
 
-        // Cells of one location charged to several CMs in one cycle can pass
-        // the cap together. The per-bank counts still bound every CM bank.
         always @(posedge clk) begin
           if (rst) total_reg <= {TOTAL_W{1'b0}};
           else
@@ -311,6 +313,11 @@ module flo_im_credit #(
 
         assign total_room1[o*BANK_LOCS+l] = total_wide < loc_cap;
         assign total_room2[o*BANK_LOCS+l] = total_wide + 1'b1 < loc_cap;
+
+        // room under the cap, saturated where no grant budget can reach it
+        wire [CAP_W-1:0] room_left = (total_wide < loc_cap) ? loc_cap - total_wide : {CAP_W{1'b0}};
+        wire [CAP_W-1:0] room_sat = (room_left > ROOM_MAX) ? ROOM_MAX : room_left;
+        assign sum_room[(o*BANK_LOCS+l)*ROOM_W+:ROOM_W] = room_sat[ROOM_W-1:0];
       end
     end
   endgenerate

@@ -32,6 +32,7 @@ module flo_im_disp #(
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam LOAD_W = 16;
+  localparam ROOM_W = $clog2(2 * MOD_PORTS + 1);
   localparam HOLD_W = $clog2(2 * HOLD_SLOTS + 1);
   localparam integer HOLD_FIRE_INT = 2 * HOLD_SLOTS - 2;
   localparam [HOLD_W-1:0] HOLD_FIRE = HOLD_FIRE_INT[HOLD_W-1:0];
@@ -76,6 +77,8 @@ module flo_im_disp #(
   wire [CENTERS*LOAD_W-1:0] load;
   wire [CENTERS-1:0] load_zero;
   wire [CENTERS*MODULES-1:0] light;
+  wire [MODULES*(MOD_PORTS+1)*CLASSES*ROOM_W-1:0] sum_room;
+  wire [MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open;
   wire queue_fatal;
   wire credit_fatal;
 
@@ -158,6 +161,7 @@ module flo_im_disp #(
       .load        (load),
       .load_zero   (load_zero),
       .light_reg   (light),
+      .sum_room    (sum_room),
       .fatal       (credit_fatal)
   );
 
@@ -235,6 +239,20 @@ module flo_im_disp #(
       if (load_b) en_b_reg <= en_a_reg;
       if (load_c) en_c_reg <= en_b_reg;
     end
+  end
+
+  generate
+    for (k = 0; k < MODULES * (MOD_PORTS + 1) * CLASSES; k = k + 1) begin : g_open
+      assign sum_open[k] = |sum_room[k*ROOM_W+:ROOM_W];
+    end
+  endgenerate
+
+  // Room of every location under its summed cap. The charges of the
+  // matching in stage d come after this read, so stage b takes them off.
+  reg [MODULES*(MOD_PORTS+1)*CLASSES*ROOM_W-1:0] room_a_reg;
+  always @(posedge clk) begin
+    if (rst) room_a_reg <= {MODULES * (MOD_PORTS + 1) * CLASSES * ROOM_W{1'b0}};
+    else if (load_a) room_a_reg <= sum_room;
   end
 
   // no grant to j can be in the pipeline once every stage saw it disabled
@@ -322,6 +340,7 @@ module flo_im_disp #(
           .pool_two      (pool_two),
           .share_two     (share_two),
           .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
+          .sum_open      (sum_open),
           .urgent0       (urgent[a*CLASSES]),
           .turn_kept     (turn_kept[a]),
           .turn_ptr      (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
@@ -410,6 +429,7 @@ module flo_im_disp #(
       .after_oms      (after_oms),
       .after_room     (after_room),
       .urgent         (urgent),
+      .room           (room_a_reg),
       .turn_vld       (turn_vld),
       .turn_idx       (turn_idx),
       .turn_two       (turn_two),

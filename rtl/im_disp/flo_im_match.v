@@ -34,6 +34,7 @@ module flo_im_match #(
     input  wire [                            MOD_PORTS*CLASSES*MODULES-1:0] after_oms,
     input  wire [                            MOD_PORTS*CLASSES*CENTERS-1:0] after_room,
     input  wire [                                    MOD_PORTS*CLASSES-1:0] urgent,
+    input  wire [   MODULES*(MOD_PORTS+1)*CLASSES*$clog2(2*MOD_PORTS+1)-1:0] room,
     input  wire [                                            MOD_PORTS-1:0] turn_vld,
     input  wire [                MOD_PORTS*$clog2(MOD_PORTS*MODULES+1)-1:0] turn_idx,
     input  wire [                                            MOD_PORTS-1:0] turn_two,
@@ -98,6 +99,128 @@ module flo_im_match #(
   genvar j;
   genvar i;
   genvar r;
+  genvar o;
+  genvar l;
+
+  // Location budget. A location may take as many pool cells in a slot as its
+  // room under the summed cap, read in stage a, less the pool cells of the
+  // matching in stage d, which are charged after that read. The banks that
+  // offer a location are admitted in turn from a pointer per location, and
+  // for class 0 an urgent bank goes first.
+  localparam ROOM_W = $clog2(2 * MOD_PORTS + 1);
+  localparam BANK_LOCS = (MOD_PORTS + 1) * CLASSES;
+  localparam LOCS = MODULES * BANK_LOCS;
+  localparam SLICE = PORTS + 1;
+  wire [MOD_PORTS*CLASSES*SLICE-1:0] offered_dest;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] offered_mc;
+  wire [LOCS*MOD_PORTS-1:0] loc_admit;
+  wire [MOD_PORTS*CLASSES*SLICE-1:0] admit_dest;
+  wire [MOD_PORTS*CLASSES*MODULES-1:0] admit_mc;
+
+  generate
+    // what each bank and class may be granted in this slot
+    for (a = 0; a < MOD_PORTS * CLASSES; a = a + 1) begin : g_offered
+      reg [SLICE-1:0] dests;
+      reg [MODULES-1:0] oms;
+      integer oj;
+      always @* begin
+        dests = {SLICE{1'b0}};
+        oms = {MODULES{1'b0}};
+        if (free_vld[a] && |free_req[a*CENTERS+:CENTERS]) begin
+          dests[free_idx[a*SLICE_W+:SLICE_W]] = 1'b1;
+          if (free_idx[a*SLICE_W+:SLICE_W] == MC_IDX) oms = oms | free_oms[a*MODULES+:MODULES];
+        end
+        for (oj = 0; oj < CENTERS; oj = oj + 1) begin
+          if (pin_vld[a*CENTERS+oj]) begin
+            dests[pin_idx[(a*CENTERS+oj)*SLICE_W+:SLICE_W]] = 1'b1;
+            if (pin_idx[(a*CENTERS+oj)*SLICE_W+:SLICE_W] == MC_IDX)
+              oms = oms | pin_oms[(a*CENTERS+oj)*MODULES+:MODULES];
+          end
+        end
+        if (mc_again[a]) oms = oms | after_oms[a*MODULES+:MODULES];
+      end
+      assign offered_dest[a*SLICE+:SLICE] = dests;
+      assign offered_mc[a*MODULES+:MODULES] = oms;
+    end
+
+    for (o = 0; o < MODULES; o = o + 1) begin : g_budget_om
+      for (l = 0; l < BANK_LOCS; l = l + 1) begin : g_budget
+        localparam integer LOC = o * BANK_LOCS + l;
+        localparam integer LOC_CLASS = l % CLASSES;
+        localparam integer LOC_PORT = l / CLASSES;
+        localparam LOC_MC = (LOC_PORT == MOD_PORTS);
+        localparam integer DEST_INT = o * MOD_PORTS + LOC_PORT;
+        localparam [SLICE_W-1:0] DEST = LOC_MC ? MC_IDX : DEST_INT[SLICE_W-1:0];
+        localparam [CLASS_W-1:0] CLASS_ID = LOC_CLASS[CLASS_W-1:0];
+        localparam integer START_INT = (LOC_PORT + LOC_CLASS + o) % MOD_PORTS;
+        localparam [IN_W-1:0] START = START_INT[IN_W-1:0];
+        reg [IN_W-1:0] first_reg;
+        reg [IN_W-1:0] next_first;
+        reg [IN_W:0] last_dist;
+        reg [ROOM_W:0] spent;
+        reg [ROOM_W:0] left;
+        reg [ROOM_W:0] ahead;
+        reg [MOD_PORTS-1:0] offer;
+        reg [MOD_PORTS-1:0] take;
+        reg [MOD_PORTS-1:0] prio;
+        integer b;
+        integer c;
+        always @* begin
+          spent = {(ROOM_W + 1) {1'b0}};
+          for (b = 0; b < MOD_PORTS; b = b + 1) begin
+            offer[b] = LOC_MC ? offered_mc[(b*CLASSES+LOC_CLASS)*MODULES+o] :
+                offered_dest[(b*CLASSES+LOC_CLASS)*SLICE+DEST_INT];
+            prio[b] = LOC_CLASS == 0 && urgent[b*CLASSES];
+            if (prev_vld[b] && prev_pool[b] && prev_class[b*CLASS_W+:CLASS_W] == CLASS_ID
+                && prev_idx[b*SLICE_W+:SLICE_W] == DEST && (!LOC_MC || prev_oms[b*MODULES+o]))
+              spent = spent + 1'b1;
+          end
+          left = {1'b0, room[LOC*ROOM_W+:ROOM_W]};
+          left = (left > spent) ? left - spent : {(ROOM_W + 1) {1'b0}};
+
+          last_dist = {(IN_W + 1) {1'b0}};
+          next_first = first_reg;
+          for (b = 0; b < MOD_PORTS; b = b + 1) begin
+            ahead = {(ROOM_W + 1) {1'b0}};
+            for (c = 0; c < MOD_PORTS; c = c + 1) begin
+              if (offer[c] && ((prio[c] && !prio[b]) || (prio[c] == prio[b]
+                  && distance(c, first_reg) < distance(b, first_reg))))
+                ahead = ahead + 1'b1;
+            end
+            take[b] = offer[b] && ahead < left;
+            if (take[b] && distance(b, first_reg) >= last_dist) begin
+              last_dist  = distance(b, first_reg);
+              next_first = after_bank(b);
+            end
+          end
+        end
+
+        // the turn moves past the last bank admitted, granted or not
+        always @(posedge clk) begin
+          if (rst) first_reg <= START;
+          else if (load_b) first_reg <= next_first;
+        end
+
+        assign loc_admit[LOC*MOD_PORTS+:MOD_PORTS] = take;
+      end
+    end
+
+    // admissions back per bank and class
+    for (a = 0; a < MOD_PORTS; a = a + 1) begin : g_admit
+      for (p = 0; p < CLASSES; p = p + 1) begin : g_class
+        for (i = 0; i < PORTS; i = i + 1) begin : g_dest
+          localparam integer LOC = (i / MOD_PORTS) * BANK_LOCS + (i % MOD_PORTS) * CLASSES + p;
+          assign admit_dest[(a*CLASSES+p)*SLICE+i] = loc_admit[LOC*MOD_PORTS+a];
+        end
+        for (o = 0; o < MODULES; o = o + 1) begin : g_mc
+          localparam integer LOC = o * BANK_LOCS + MOD_PORTS * CLASSES + p;
+          assign admit_mc[(a*CLASSES+p)*MODULES+o] = loc_admit[LOC*MOD_PORTS+a];
+        end
+        assign admit_dest[(a*CLASSES+p)*SLICE+PORTS] = 1'b0;
+      end
+    end
+  endgenerate
+
   generate
     for (j = 0; j < CENTERS; j = j + 1) begin : g_prev
       reg [MODULES-1:0] oms;
@@ -174,10 +297,20 @@ module flo_im_match #(
 
           // the same queue again needs a second cell on the same link, which
           // for multicast is the cell after the head, with its own member set
+          // a grant that takes a pool cell needs the admission of its location
+          wire [MODULES-1:0] pin_set = (pin_same && idx == MC_IDX) ? after_oms[AP*MODULES+:MODULES] :
+              pin_oms[APJ*MODULES+:MODULES];
+          wire [MODULES-1:0] free_set = (free_same && fidx == MC_IDX) ?
+              after_oms[AP*MODULES+:MODULES] : free_oms[AP*MODULES+:MODULES];
+          wire pin_admit = (idx == MC_IDX) ? &(admit_mc[AP*MODULES+:MODULES] | ~pin_set) :
+              admit_dest[AP*SLICE+idx];
+          wire free_admit = (fidx == MC_IDX) ? &(admit_mc[AP*MODULES+:MODULES] | ~free_set) :
+              admit_dest[AP*SLICE+fidx];
+
           assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
-              && pin_room;
+              && pin_room && (pin_admit || !pin_pool[APJ]);
           assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
-              && plink == j)) && free_room;
+              && plink == j)) && free_room && (free_admit || !free_pool[APJ]);
         end
 
         // a free queue that waited too long takes its least loaded link
@@ -830,6 +963,27 @@ module flo_im_match #(
       end
     end
   endgenerate
+
+  // position of a bank in turn order after the first
+  function automatic [IN_W:0] distance;
+    input integer bank;
+    input [IN_W-1:0] first;
+    integer diff;
+    begin
+      diff = bank - {{(32 - IN_W) {1'b0}}, first};
+      if (diff < 0) diff = diff + MOD_PORTS;
+      distance = diff[IN_W:0];
+    end
+  endfunction
+
+  function automatic [IN_W-1:0] after_bank;
+    input integer bank;
+    integer next;
+    begin
+      next = (bank + 1) % MOD_PORTS;
+      after_bank = next[IN_W-1:0];
+    end
+  endfunction
 
   function automatic link_gnt_any;
     input [LEVELS*CELLS-1:0] grants;
