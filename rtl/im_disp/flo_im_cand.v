@@ -24,6 +24,7 @@ module flo_im_cand #(
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred2_mc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] empty_uc,
+    input  wire [                    CENTERS*CLASSES*MODULES-1:0] empty_mc,
     input  wire [                            CENTERS*MODULES-1:0] pool_two,
     input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
     input  wire [                                    CENTERS-1:0] claim_keep,
@@ -125,7 +126,7 @@ module flo_im_cand #(
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign spread[e*CENTERS+j] = 1'b1;
             // the correction treats a multicast cell as needing pool everywhere
-            assign empty[e*CENTERS+j] = 1'b0;
+            assign empty[e*CENTERS+j] = &(empty_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign pool2[e*CENTERS+j] = 1'b0;
             assign share2[e*CENTERS+j] = 1'b0;
           end

@@ -23,6 +23,7 @@ module flo_im_credit #(
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     output wire [                          CENTERS*CLASSES*MODULES-1:0] cred2_mc,
     output wire [                CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] empty_uc,
+    output wire [                          CENTERS*CLASSES*MODULES-1:0] empty_mc,
     output wire [                                  CENTERS*MODULES-1:0] pool_two,
     output wire [                          CENTERS*MODULES*CLASSES-1:0] share_two,
     output wire [                                       CENTERS*16-1:0] load,
@@ -108,6 +109,7 @@ module flo_im_credit #(
       wire [CLASSES*MODULES-1:0] room1_mc;
       wire [CLASSES*MODULES-1:0] room2_mc;
       wire [CLASSES*PORTS-1:0] none_uc;
+      wire [CLASSES*MODULES-1:0] none_mc;
 
       for (o = 0; o < MODULES; o = o + 1) begin : g_om
         localparam integer ENTRY = j * MODULES + o;
@@ -178,6 +180,7 @@ module flo_im_credit #(
                 && (pool_reg < POOL_CELLS) && (cls_wide < ccap));
             assign room2_mc[FLAG] = (used_wide + 1'b1 <= loc_cap) && room2
                 && (pool_reg + 1'b1 < POOL_CELLS) && (cls_wide + 1'b1 < ccap);
+            assign none_mc[FLAG] = used_reg == 0;
           end else begin : g_uc
             localparam integer FLAG = LOC_CLASS * PORTS + o * MOD_PORTS + LOC_PORT;
             assign room1_uc[FLAG] = (used_reg == 0) || ((used_wide <= loc_cap) && room1
@@ -239,6 +242,7 @@ module flo_im_credit #(
       assign cred1_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room1_mc;
       assign cred2_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = room2_mc;
       assign empty_uc[j*CLASSES*PORTS+:CLASSES*PORTS] = none_uc;
+      assign empty_mc[j*CLASSES*MODULES+:CLASSES*MODULES] = none_mc;
       assign load_zero[j] = load_reg == 0;
     end
   endgenerate

@@ -72,6 +72,7 @@ module flo_im_disp #(
   wire [CENTERS*CLASSES*MODULES-1:0] cred1_mc;
   wire [CENTERS*CLASSES*MODULES-1:0] cred2_mc;
   wire [CENTERS*CLASSES*PORTS-1:0] empty_uc;
+  wire [CENTERS*CLASSES*MODULES-1:0] empty_mc;
   wire [CENTERS*MODULES-1:0] pool_two;
   wire [CENTERS*MODULES*CLASSES-1:0] share_two;
   wire [CENTERS*LOAD_W-1:0] load;
@@ -156,6 +157,7 @@ module flo_im_disp #(
       .cred1_mc    (cred1_mc),
       .cred2_mc    (cred2_mc),
       .empty_uc    (empty_uc),
+      .empty_mc    (empty_mc),
       .pool_two    (pool_two),
       .share_two   (share_two),
       .load        (load),
@@ -337,6 +339,7 @@ module flo_im_disp #(
           .cred1_mc      (cred1_mc),
           .cred2_mc      (cred2_mc),
           .empty_uc      (empty_uc),
+          .empty_mc      (empty_mc),
           .pool_two      (pool_two),
           .share_two     (share_two),
           .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),

@@ -92,6 +92,10 @@ module flo_im_match #(
   wire [MOD_PORTS*CLASSES-1:0] mc_again;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_pool;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_pool;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_need;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_need;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] pin_live;
+  wire [MOD_PORTS*CLASSES*CENTERS-1:0] free_live;
   wire [MOD_PORTS-1:0] want0;
 
   genvar a;
@@ -126,12 +130,12 @@ module flo_im_match #(
       always @* begin
         dests = {SLICE{1'b0}};
         oms = {MODULES{1'b0}};
-        if (free_vld[a] && |free_req[a*CENTERS+:CENTERS]) begin
+        if (|(free_live[a*CENTERS+:CENTERS] & free_need[a*CENTERS+:CENTERS])) begin
           dests[free_idx[a*SLICE_W+:SLICE_W]] = 1'b1;
           if (free_idx[a*SLICE_W+:SLICE_W] == MC_IDX) oms = oms | free_oms[a*MODULES+:MODULES];
         end
         for (oj = 0; oj < CENTERS; oj = oj + 1) begin
-          if (pin_vld[a*CENTERS+oj]) begin
+          if (pin_live[a*CENTERS+oj] && pin_need[a*CENTERS+oj]) begin
             dests[pin_idx[(a*CENTERS+oj)*SLICE_W+:SLICE_W]] = 1'b1;
             if (pin_idx[(a*CENTERS+oj)*SLICE_W+:SLICE_W] == MC_IDX)
               oms = oms | pin_oms[(a*CENTERS+oj)*MODULES+:MODULES];
@@ -295,6 +299,14 @@ module flo_im_match #(
           assign pin_pool[APJ] = idx == MC_IDX || !pin_empty[APJ] || (pin_hit && pin_own);
           assign free_pool[APJ] = fidx == MC_IDX || !free_empty[APJ] || (free_hit && free_own);
 
+          // a multicast cell whose locations are all empty in the CM takes
+          // reserved cells, unless the stage-d grant on the link reached one
+          wire mc_own = link_mc && link_class;
+          assign pin_need[APJ] = (idx == MC_IDX) ? !pin_empty[APJ] || (pin_hit && mc_own) :
+              pin_pool[APJ];
+          assign free_need[APJ] = (fidx == MC_IDX) ? !free_empty[APJ] || (free_hit && mc_own) :
+              free_pool[APJ];
+
           // the same queue again needs a second cell on the same link, which
           // for multicast is the cell after the head, with its own member set
           // a grant that takes a pool cell needs the admission of its location
@@ -307,10 +319,11 @@ module flo_im_match #(
           wire free_admit = (fidx == MC_IDX) ? &(admit_mc[AP*MODULES+:MODULES] | ~free_set) :
               admit_dest[AP*SLICE+fidx];
 
-          assign pin_ok[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j))
-              && pin_room && (pin_admit || !pin_pool[APJ]);
-          assign free_fix[j] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
-              && plink == j)) && free_room && (free_admit || !free_pool[APJ]);
+          assign pin_live[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j));
+          assign free_live[APJ] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
+              && plink == j));
+          assign pin_ok[APJ] = pin_live[APJ] && pin_room && (pin_admit || !pin_need[APJ]);
+          assign free_fix[j] = free_live[APJ] && free_room && (free_admit || !free_need[APJ]);
         end
 
         // a free queue that waited too long takes its least loaded link
