@@ -189,17 +189,15 @@ pair whose queues were pinned to several CMs then holds 9 pool cells in all,
 not 9 in every CM, and fills the class share of at most one crosspoint bank.
 
 The sum is a registered count per location in ``flo_im_credit``, kept with
-the same charges and returns as the per-bank counts. Grants of one location
-to different CMs in the same slot, or still in the dispatcher pipeline, can
-take it a few cells past the cap. This is harmless for the banks, because
-the per-bank counts alone keep the CM banks from overflowing, but a flow
-beside a paused pair of its row can then find less class share than the cap
-leaves it (E4 and F1 of the design review). Two rules that held the cap
-were built and taken back, because they lowered uniform throughput: an offer
-of each location to one bank per slot near its cap, and a grant budget per
-location and slot (E4). The check of the sum with the charges of the cycle,
-``a_summed_cap`` in ``flo_im_disp_inv``, is bound in every test but runs
-only in the lines of that case (``+location_sum``).
+the same charges and returns as the per-bank counts. Queues of one location
+pinned to different CMs could all be granted in one slot and take it up to
+n - 1 cells past the cap, which closes the class share of every bank of its
+row to a flow beside it (E4 and H5 of the design review). The dispatcher
+therefore gives each location a grant budget per slot (Dispatcher pipeline),
+and the sum holds exactly. The check of the sum with the charges of the
+cycle, ``a_summed_cap`` in ``flo_im_disp_inv``, is bound in every test and
+turned on by ``+location_sum``, because some unit cases lower the cap below
+the count under traffic.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one
@@ -474,7 +472,8 @@ A      write   Picks from the registered tables one pinned candidate per bank,
                order by load.
 B      read    Runs the class-0 pass on the candidates as stage A read them.
                Beside the pass, corrects every candidate for the matching in
-               stage D. Keeps only the class-0 grants that the correction
+               stage D and admits the banks offering each location up to its
+               grant budget. Keeps only the class-0 grants that the correction
                confirms, and hands the corrected requests to stage C, those
                of class 0 with the pinned requests of the other classes.
 C      write   Runs the pass for the other classes, highest class first, and
@@ -514,6 +513,27 @@ it writes. This two-cell rule also spreads the cells for one OM over the
 links. The exact rule for every class lowered ``uniform.c222`` to 0.9844,
 0.9919, 0.9915 and 0.9892 on seeds 60, 1, 2 and 3, against 0.9930, 0.9894,
 0.9949 and 0.9935 with it for class 0 only.
+
+Stage A also registers the room of every location under the summed
+``CM_LOC_CAP``. That read misses the pool cells of the matching in stage D,
+which are charged at the end of stage B, so stage B takes off every stage-D
+grant of the location that took a pool cell, on any link, and the rest is the
+location's budget for the slot. A bank counts as offering the location when
+its candidate would take a pool cell and is not the queue of its stage-D grant
+without a second cell. These terms come from registers and the stage-D
+grant alone, not from the credit tests of the correction. The banks offering
+the location are admitted in order from a pointer per location until the
+budget is spent. For
+a class-0 location an urgent bank goes ahead of the others. The pointer passes
+the last bank admitted whether or not the matching grants it, so a bank that
+loses its link or its bank to another class does not keep the location from
+the others. A candidate that is not admitted keeps only the links on which
+its grant would take no pool cell, that is a CM where its location is empty
+and which the stage-D grant did not just reach. A multicast cell needs the
+admission of its multicast location in every OM of its set. A location with
+room for n cells after the stage-D grants admits every bank, so the budget
+costs nothing away from the cap. The count of banks ahead and the compare
+sit beside the correction and add one AND to each corrected request.
 
 Each pass has a sub-pass for pinned queues and then one for free queues. Each
 sub-pass is a wrapped wavefront of m diagonal steps over banks (rotated every
@@ -582,7 +602,11 @@ which meets them least loaded first.
 
 A pinned, backlogged queue whose CM has had no credit for it while another
 in-service CM had credit is held after ``HOLD_SLOTS`` slots (5 by default) and
-avoids its old CM at its next placement.
+avoids its old CM at its next placement. A slot does not count toward the hold
+when the location is at its summed cap and has cells in more than one CM,
+because a move would give the queue only the reserved cell of another CM and
+cost it a drain, while the banks sharing the location take turns at its
+room.
 
 The bank rotation, the tie order of the links and the round-robin pointers
 of each dispatcher start from values set by its IM number. The number comes

@@ -537,7 +537,8 @@ now in the design or the reason for none, and the test or run that covers it.
        and more over two. The flow beside the pair then finds less of the
        class share in every CM than the cap leaves it.
      - serious
-     - Open. Two rules held the cap and were taken back for their cost in
+     - Fixed by the grant budget of H5. Two earlier rules held the cap and
+       were taken back for their cost in
        uniform throughput (``uniform.c222``: C(2,2,2), two classes, 20,000
        cycles after a warm-up of 10,000, seeds 60, 1, 2 and 3). The RTL
        without either gave 0.9930, 0.9894, 0.9949 and 0.9935 (standard
@@ -577,7 +578,7 @@ now in the design or the reason for none, and the test or run that covers it.
        two ``location_turns`` cases of F1) and top-level test
        ``pause_parked.together``, both with the assertions
        ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``
-       turned on by ``+location_sum``, listed as known
+       turned on by ``+location_sum``
        issues, and ``pause_parked.together.c888`` in the long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged
@@ -631,10 +632,10 @@ now in the design or the reason for none, and the test or run that covers it.
      - The fix, moving the location on after one slot with an owner that
        moved to it, was built on the offer of E4 and its unit cases fail
        before it and pass with it at m = 4 and m = 8. It left with E4 when
-       the offer was taken back, so the RTL has neither.
+       the offer was taken back. The grant budget of H5, with the turn
+       rules of J1 and J3, passes both cases.
      - dispatcher unit cases ``location_turns`` and
-       ``location_turns_second_flow`` in the line ``im_disp.location``,
-       listed as a known issue
+       ``location_turns_second_flow`` in the line ``im_disp.location``
    * - F2
      - A bank holds a one-cell class-0 queue pinned to link 1 and a class-2
        queue pinned to link 1, and a confirmed class-0 request on link 2. The
@@ -771,3 +772,46 @@ now in the design or the reason for none, and the test or run that covers it.
      - minor
      - None needed. The CM is out of service until the fence ends.
      - the fence and containment lines above, with the same result lines
+   * - H5
+     - Eight queues of one paused location pinned to CMs 0 to 7, at a summed
+       count of 8, are all granted in one slot and reach 16, two pool cells
+       in every bank of the row, so a line-rate flow beside them gets 8
+       credits for a 9-slot loop on every CM.
+     - serious
+     - The dispatcher gives each location a grant budget per slot, its room
+       under ``CM_LOC_CAP`` read in stage A less the pool cells of its
+       stage-D grants. Only offers that are still live after the stage-D
+       grant of their own queue and that would take a pool cell count
+       against it, and a grant into a CM where the location (every location
+       of a multicast cell) is empty needs no admission. A location with room
+       for n cells admits every bank. ``uniform.c222`` gave 0.9955, 0.9968,
+       0.9922 and 0.9906 on seeds 60, 1, 2 and 3, against 0.9930, 0.9894,
+       0.9949 and 0.9935 without the budget.
+     - dispatcher unit lines ``im_disp.location`` (``location_slot``, 9
+       pool cells against 9) and ``im_disp.m8``, top-level test
+       ``pause_parked.together`` with ``a_summed_cap`` and
+       ``a_location_sum`` on
+   * - J1
+     - Stage A reads the summed count one slot late, and a bank admitted to
+       a location near its cap can lose its link or its bank to another
+       class. If the turn passed only on a grant, that bank would keep the
+       location and the other banks offering it would starve.
+     - serious
+     - Stage B charges every stage-D grant of the location that took a pool
+       cell, on any link, before it admits a bank. The turn pointer of the
+       location passes the last bank admitted, whether or not the matching
+       grants it.
+     - ``location_slot`` and the two ``location_turns`` cases in
+       ``im_disp.location``
+   * - J3
+     - A class-0 queue of a bank that is not the turn of a capped location
+       waits behind the other banks offering it, whatever its urgent count.
+     - serious
+     - Among the banks offering a class-0 location, those whose class-0
+       count is urgent are admitted first, and the rest in turn. A pinned
+       queue waiting on a summed cap that cells of its location in other
+       CMs share does not count toward the hold, so it keeps its turn
+       instead of draining its CM.
+     - ``location_turns`` (longest waits 11 and 17 cycles, bound 64) and
+       ``location_turns_second_flow`` (13 and 17), ``im_disp.model``, and
+       the formal jobs ``im_disp_free`` and ``im_disp_pinned``
