@@ -319,9 +319,10 @@ module flo_im_credit #(
         assign total_room2[o*BANK_LOCS+l] = total_wide + 1'b1 < loc_cap;
 
         // room under the cap, saturated where no grant budget can reach it
-        wire [CAP_W-1:0] room_left = (total_wide < loc_cap) ? loc_cap - total_wide : {CAP_W{1'b0}};
-        wire [CAP_W-1:0] room_sat = (room_left > ROOM_MAX) ? ROOM_MAX : room_left;
-        assign sum_room[(o*BANK_LOCS+l)*ROOM_W+:ROOM_W] = room_sat[ROOM_W-1:0];
+        wire [CAP_W-1:0] room_left = (total_wide < loc_cap) ? loc_cap - total_wide :
+            {CAP_W{1'b0}};
+        assign sum_room[(o*BANK_LOCS+l)*ROOM_W+:ROOM_W] = (room_left > ROOM_MAX) ?
+            ROOM_MAX[ROOM_W-1:0] : room_left[ROOM_W-1:0];
       end
     end
   endgenerate

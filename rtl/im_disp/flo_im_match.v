@@ -266,6 +266,7 @@ module flo_im_match #(
         wire [SLICE_W-1:0] fidx = free_idx[AP*SLICE_W+:SLICE_W];
         wire free_same = prev_vld[a] && pclass == p && pidx == fidx;
         wire [CENTERS-1:0] free_fix;
+        wire [SLICE-1:0] admit_row = admit_dest[AP*SLICE+:SLICE];
         assign mc_again[AP] = prev_vld[a] && pclass == p && pidx == MC_IDX;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
           localparam integer APJ = AP * CENTERS + j;
@@ -307,18 +308,18 @@ module flo_im_match #(
           assign free_need[APJ] = (fidx == MC_IDX) ? !free_empty[APJ] || (free_hit && mc_own) :
               free_pool[APJ];
 
-          // the same queue again needs a second cell on the same link, which
-          // for multicast is the cell after the head, with its own member set
           // a grant that takes a pool cell needs the admission of its location
-          wire [MODULES-1:0] pin_set = (pin_same && idx == MC_IDX) ? after_oms[AP*MODULES+:MODULES] :
-              pin_oms[APJ*MODULES+:MODULES];
+          wire [MODULES-1:0] pin_set = (pin_same && idx == MC_IDX) ?
+              after_oms[AP*MODULES+:MODULES] : pin_oms[APJ*MODULES+:MODULES];
           wire [MODULES-1:0] free_set = (free_same && fidx == MC_IDX) ?
               after_oms[AP*MODULES+:MODULES] : free_oms[AP*MODULES+:MODULES];
           wire pin_admit = (idx == MC_IDX) ? &(admit_mc[AP*MODULES+:MODULES] | ~pin_set) :
-              admit_dest[AP*SLICE+idx];
+              admit_row[idx];
           wire free_admit = (fidx == MC_IDX) ? &(admit_mc[AP*MODULES+:MODULES] | ~free_set) :
-              admit_dest[AP*SLICE+fidx];
+              admit_row[fidx];
 
+          // the same queue again needs a second cell on the same link, which
+          // for multicast is the cell after the head, with its own member set
           assign pin_live[APJ] = pin_vld[APJ] && (!pin_same || (pin_two[APJ] && plink == j));
           assign free_live[APJ] = free_vld[AP] && free_req[APJ] && (!free_same || (free_two[AP]
               && plink == j));
@@ -991,7 +992,10 @@ module flo_im_match #(
 
   function automatic [IN_W-1:0] after_bank;
     input integer bank;
+    // the next bank is below MOD_PORTS, so its high bits are zero
+    /* verilator lint_off UNUSEDSIGNAL */
     integer next;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
       next = (bank + 1) % MOD_PORTS;
       after_bank = next[IN_W-1:0];
