@@ -195,9 +195,7 @@ n - 1 cells past the cap, which closes the class share of every bank of its
 row to a flow beside it (E4 and H5 of the design review). The dispatcher
 therefore gives each location a grant budget per slot (Dispatcher pipeline),
 and the sum holds exactly. The check of the sum with the charges of the
-cycle, ``a_summed_cap`` in ``flo_im_disp_inv``, is bound in every test and
-turned on by ``+location_sum``, because some unit cases lower the cap below
-the count under traffic.
+cycle, ``a_summed_cap`` in ``flo_im_disp_inv``, runs in every test.
 
 The crosspoint banking of the CM and OM means that only one link writes a bank
 and only one output reads it, so each bank sees at most one write and one

@@ -577,9 +577,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - dispatcher unit line ``im_disp.location`` (``location_slot`` and the
        two ``location_turns`` cases of F1) and top-level test
        ``pause_parked.together``, both with the assertions
-       ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``
-       turned on by ``+location_sum``
-       issues, and ``pause_parked.together.c888`` in the long list, not run
+       ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``,
+       which run in every line, and ``pause_parked.together.c888`` in the
+       long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged
        queues to one OM. Placed on one link, they meet a hold condition that
@@ -789,8 +789,8 @@ now in the design or the reason for none, and the test or run that covers it.
        0.9949 and 0.9935 without the budget.
      - dispatcher unit lines ``im_disp.location`` (``location_slot``, 9
        pool cells against 9) and ``im_disp.m8``, top-level test
-       ``pause_parked.together`` with ``a_summed_cap`` and
-       ``a_location_sum`` on
+       ``pause_parked.together``, and ``a_summed_cap`` and
+       ``a_location_sum`` in every line
    * - J1
      - Stage A reads the summed count one slot late, and a bank admitted to
        a location near its cap can lose its link or its bank to another

@@ -300,19 +300,17 @@ rate in that bank. Parked pairs of other rows, and of other classes, take
 nothing from the row. An OM bank holds the locations of one port, so parked
 locations never share an OM class share with an unpaused flow.
 
-The summed count of a location holds at every clock edge, with the grants
-that the dispatcher has made and not yet charged, so it never passes
-``CM_LOC_CAP``. In a slot the dispatcher grants a location at most as many
-cells that take a pool cell as its room under the cap, less the pool cells
-it granted the location in the slot before. A grant to a CM where the
-location holds no cell takes the reserved cell and needs no room. A slot
-grants at most one cell per module input, so a location with room for n
-pool cells or more is never limited. When more module inputs offer a
-location than it has room for, they are admitted in turn, and an input whose
-class-0 count is urgent goes first. In the slots in which the location has
-room, an input that offers it is admitted after at most one admission of
-each other input that offers it. An admitted input can still lose its link
-or its bank in the matching, and it then waits for its next turn.
+The pool cells of a location summed over the CMs, with the grants that the
+dispatcher has made and not yet charged, never pass ``CM_LOC_CAP`` at any
+clock edge. A grant to a CM where the location holds no cell takes the
+reserved cell and needs no room under the cap. A slot grants at most one cell
+per module input, so a location with room for n pool cells or more is never
+limited. When more module inputs offer a location than it has room for, they
+are admitted in turn, and an input whose class-0 count is urgent goes first.
+In the slots in which the location has room, an input that offers it is
+admitted after at most one admission of each other input that offers it. An
+admitted input can still lose its link or its bank in the matching, and it
+then waits for its next turn.
 
 A full loop is left in some bank of the row, however the parked cells are
 spread, only when the class share is at least

@@ -248,12 +248,7 @@ module flo_im_disp_inv #(
     end
   end
 
-  // The summed pool of a location stays within CM_LOC_CAP with the grants in
-  // flight. The dispatcher does not hold this yet, so only the lines of that
-  // case turn the check on (+location_sum).
-  bit location_sum_on;
-  initial location_sum_on = $test$plusargs("location_sum");
-
+  // the summed pool of a location stays within CM_LOC_CAP with the grants in flight
   // The same sum in the credit unit, with the charges of this cycle that add
   // a pool cell. Returns of the same cycle are not netted, so a grant may not
   // lean on a cell still in the CM.
@@ -272,11 +267,11 @@ module flo_im_disp_inv #(
     end
 
     a_location_sum :
-    assert property (@(posedge clk) disable iff (rst || !location_sum_on) &sum_ok)
+    assert property (@(posedge clk) disable iff (rst) &sum_ok)
     else $error("summed pools of OM %0d past the cap, map %h", o, ~$sampled(sum_ok));
 
     a_summed_cap :
-    assert property (@(posedge clk) disable iff (rst || !location_sum_on) &charged_ok)
+    assert property (@(posedge clk) disable iff (rst) &charged_ok)
     else $error("summed pool of OM %0d past CM_LOC_CAP with the grants in flight, map %h", o,
                 ~$sampled(charged_ok));
   end
