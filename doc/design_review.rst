@@ -537,7 +537,8 @@ now in the design or the reason for none, and the test or run that covers it.
        and more over two. The flow beside the pair then finds less of the
        class share in every CM than the cap leaves it.
      - serious
-     - Open. Two rules held the cap and were taken back for their cost in
+     - Fixed by the grant budget of H5. Two earlier rules held the cap and
+       were taken back for their cost in
        uniform throughput (``uniform.c222``: C(2,2,2), two classes, 20,000
        cycles after a warm-up of 10,000, seeds 60, 1, 2 and 3). The RTL
        without either gave 0.9930, 0.9894, 0.9949 and 0.9935 (standard
@@ -576,9 +577,9 @@ now in the design or the reason for none, and the test or run that covers it.
      - dispatcher unit line ``im_disp.location`` (``location_slot`` and the
        two ``location_turns`` cases of F1) and top-level test
        ``pause_parked.together``, both with the assertions
-       ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``
-       turned on by ``+location_sum``, listed as known
-       issues, and ``pause_parked.together.c888`` in the long list, not run
+       ``a_location_sum`` and ``a_summed_cap`` of ``flo_im_disp_inv``,
+       which run in every line, and ``pause_parked.together.c888`` in the
+       long list, not run
    * - E3
      - With four classes at imbalance factor 1 a bank keeps four backlogged
        queues to one OM. Placed on one link, they meet a hold condition that
@@ -631,10 +632,10 @@ now in the design or the reason for none, and the test or run that covers it.
      - The fix, moving the location on after one slot with an owner that
        moved to it, was built on the offer of E4 and its unit cases fail
        before it and pass with it at m = 4 and m = 8. It left with E4 when
-       the offer was taken back, so the RTL has neither.
+       the offer was taken back. The grant budget of H5, with the turn
+       rules of J1 and J3, passes both cases.
      - dispatcher unit cases ``location_turns`` and
-       ``location_turns_second_flow`` in the line ``im_disp.location``,
-       listed as a known issue
+       ``location_turns_second_flow`` in the line ``im_disp.location``
    * - F2
      - A bank holds a one-cell class-0 queue pinned to link 1 and a class-2
        queue pinned to link 1, and a confirmed class-0 request on link 2. The
@@ -841,32 +842,36 @@ the manuals.
      - ``repair_loc_cap0`` and ``repair_paused_pool``, with the class-0
        latency of the CM's other queues during the repair
    * - H5
-     - Eight queues of one paused location on CMs 0 to 7, at a summed count
-       of 8, are all granted in one slot and reach 16, two pool cells in
-       every bank of the row. A line-rate flow beside them gets 8 credits for
-       a 9-slot loop on every CM, and no move helps.
+     - Eight queues of one paused location pinned to CMs 0 to 7, at a summed
+       count of 8, are all granted in one slot and reach 16, two pool cells
+       in every bank of the row, so a line-rate flow beside them gets 8
+       credits for a 9-slot loop on every CM.
      - serious
-     - The cap holds exactly. A location within n - 1 of its cap gets at most
-       one grant per slot, decided a stage ahead, which costs a location
-       nothing in steady state.
-     - ``summed_cap_row`` at C(4,4,4) and C(8,8,8) with the flow beside at
-       line rate, and ``a_summed_cap`` in every line
+     - The dispatcher gives each location a grant budget per slot, its room
+       under ``CM_LOC_CAP`` read in stage A less the pool cells of its
+       stage-D grants. Only offers that are still live after the stage-D
+       grant of their own queue and that would take a pool cell count
+       against it, and a grant into a CM where the location (every location
+       of a multicast cell) is empty needs no admission. A location with room
+       for n cells admits every bank. ``uniform.c222`` gave 0.9955, 0.9968,
+       0.9922 and 0.9906 on seeds 60, 1, 2 and 3, against 0.9930, 0.9894,
+       0.9949 and 0.9935 without the budget.
+     - dispatcher unit lines ``im_disp.location`` (``location_slot``, 9
+       pool cells against 9) and ``im_disp.m8``, top-level test
+       ``pause_parked.together``, and ``a_summed_cap`` and
+       ``a_location_sum`` in every line
    * - J1
-     - At C(8,8,8) the summed cap of 9 is below 2n, so a unicast location is
-       near it in nearly every slot, and one bank, its owner, offers it. Input
-       0 sends class 1 at line rate to port 20 and some class 2 to port 9,
-       input 1 sends class 2 at 0.5 to port 9. Bank 0 owns the class-2
-       location of port 9, loses its bank to its own class-1 queue in every
-       slot and keeps the location, so input 1's flow gets about one cell per
-       loop while port 9 is idle.
+     - Stage A reads the summed count one slot late, and a bank admitted to
+       a location near its cap can lose its link or its bank to another
+       class. If the turn passed only on a grant, that bank would keep the
+       location and the other banks offering it would starve.
      - serious
-     - Open. The owner rule has since left the design manual, which again
-       lets the summed count pass the cap, so H5 is open in the design. If the
-       rule returns, the owner keeps the location only while its queue is held
-       or has no credit for it, and passes it after any other slot in which
-       its offer was not granted, as the fix of F1 did.
-     - proposed dispatcher unit case of this traffic in ``im_disp.location``,
-       beside ``location_turns`` and ``location_turns_second_flow``
+     - Stage B charges every stage-D grant of the location that took a pool
+       cell, on any link, before it admits a bank. The turn pointer of the
+       location passes the last bank admitted, whether or not the matching
+       grants it.
+     - ``location_slot`` and the two ``location_turns`` cases in
+       ``im_disp.location``
    * - J2
      - A pinned class-0 queue counted as eligible with credit in its CM even
        while that CM drained. With its pair paused, the queue sits with two
@@ -880,17 +885,17 @@ the manuals.
        service, and a proposed fence test with a paused class-0 pair beside
        class-0 flows of the same input
    * - J3
-     - The class-0 bound of the interface counts only the other class-0
-       queues of the queue's own input, and the proof and the pipeline model
-       leave out the summed cap. Under the owner rule of J1, bank 1's only
-       class-0 queue, of a location that bank 0 owns, becomes bank 1's urgent
-       turn and is never offered until bank 0's own urgency reaches its queue
-       of that location, well past the bound of 68 slots.
+     - A class-0 queue of a bank that is not the turn of a capped location
+       waits behind the other banks offering it, whatever its urgent count.
      - serious
-     - Open, with J1. An owner passes a class-0 location as soon as another
-       bank's queue of it is that bank's turn.
-     - ``make model`` with a second bank holding a queue of the watched
-       location and a one-cell cap
+     - Among the banks offering a class-0 location, those whose class-0
+       count is urgent are admitted first, and the rest in turn. A pinned
+       queue waiting on a summed cap that cells of its location in other
+       CMs share does not count toward the hold, so it keeps its turn
+       instead of draining its CM.
+     - ``location_turns`` (longest waits 11 and 17 cycles, bound 64) and
+       ``location_turns_second_flow`` (13 and 17), ``im_disp.model``, and
+       the formal jobs ``im_disp_free`` and ``im_disp_pinned``
    * - J4
      - A retry grant of an urgent bank's turn queue moves the turn pointer in
        stage D, after the next slot's stage A, so the same backlogged queue

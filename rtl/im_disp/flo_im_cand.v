@@ -28,9 +28,11 @@ module flo_im_cand #(
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred2_mc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] empty_uc,
+    input  wire [                    CENTERS*CLASSES*MODULES-1:0] empty_mc,
     input  wire [                            CENTERS*MODULES-1:0] pool_two,
     input  wire [                    CENTERS*MODULES*CLASSES-1:0] share_two,
     input  wire [                                    CENTERS-1:0] claim_keep,
+    input  wire [                  MODULES*(MOD_PORTS+1)*CLASSES-1:0] sum_open,
     input  wire                                                   urgent0,
     input  wire                                                   turn_kept,
     input  wire [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_ptr,
@@ -99,6 +101,7 @@ module flo_im_cand #(
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
+      wire [SLICE-1:0] open;
       wire [SLICE-1:0] free_elig;
       /* verilator lint_off UNUSEDSIGNAL */
       // only class 0 has a turn
@@ -119,6 +122,7 @@ module flo_im_cand #(
           localparam integer PAIR = (e / MOD_PORTS) * CLASSES + p;
           localparam integer LAST_PAIR = (e / MOD_PORTS) * CLASSES + CLASSES - 1;
           wire [CENTERS-1:0] over_here = over[PAIR*CENTERS+:CENTERS] | over[LAST_PAIR*CENTERS+:CENTERS];
+          assign open[e] = sum_open[((e/MOD_PORTS)*(MOD_PORTS+1)+e%MOD_PORTS)*CLASSES+p];
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
             assign room2[j] = cred2_uc[(j*CLASSES+p)*PORTS+e];
@@ -136,12 +140,13 @@ module flo_im_cand #(
           // a multicast cell needs room in every crosspoint bank of its set
           assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
           assign oms[e*MODULES+:MODULES] = omset;
+          assign open[e] = 1'b1;
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = &(cred1_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign room2[j] = &(cred2_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign spread[e*CENTERS+j] = 1'b1;
             // the correction treats a multicast cell as needing pool everywhere
-            assign empty[e*CENTERS+j] = 1'b0;
+            assign empty[e*CENTERS+j] = &(empty_mc[(j*CLASSES+p)*MODULES+:MODULES] | ~omset);
             assign pool2[e*CENTERS+j] = 1'b0;
             assign share2[e*CENTERS+j] = 1'b0;
           end
@@ -157,7 +162,12 @@ module flo_im_cand #(
         assign avoid[e] = q_avoid[Q];
         assign pin[e*CENTERS+:CENTERS] = pin_here;
         assign any_credit[e] = |credit_here;
-        assign stalled[e] = base[e] && !free[e] && any_credit[e]
+        // A queue waiting on a summed cap that cells of its location in other
+        // CMs share is not stalled, because a move would give it only the
+        // reserved cell of another CM and cost a drain of its own.
+        wire [CENTERS-1:0] held_in = ~empty[e*CENTERS+:CENTERS];
+        wire shared = |(held_in & (held_in - 1'b1));
+        assign stalled[e] = base[e] && !free[e] && any_credit[e] && (open[e] || !shared)
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
         // A queue released by a hold or a move never goes back to the link it
         // left while another is in service, and a moved queue takes the lowest
