@@ -55,35 +55,15 @@ described in `dv/tests/README.rst` and the mutants in `dv/mutants/README.rst`.
 The team's own EDA tools and their commands are described in
 `tools/README.rst`.
 
-## Release 1.0
+## Release
 
-Release 1.0 is the RTL of commit 1052be4, unchanged since, with the
-testbench, checks and documents of the commit that carries this section.
-`VERSION` reads 0x00010000. It contains every unit of the fabric with
-multicast, fence, flush, SECDED with the containment of uncorrectable control
-words and lost returns, statistics and registers. Its acceptance runs at C(8,8,8) are not complete:
-the figures measured on it are marked "1.0" in the tables below, and the
-others ran on earlier RTL. The known issues that remain, with their figures:
-
-- At w = 1 the slowest flow runs at 0.9462 of line rate at C(8,8,8) and
-  0.9547 at C(4,4,4), against 0.99.
-- The dispatcher's class-0 bound of a free or pinned queue can be broken:
-  a cell waited 811 cycles where 148 are allowed in the unit test, while the
-  top-level class-0 lines stay at 33 cycles against 96.
-- Parked cells spread over every center module slow a flow to the same
-  output module by 39.8% (74.9% with a multicast location), and nine parked
-  locations of one input and class slow its flow by 85.7%, against 1%.
-- Flows of several input modules can share one center module's link to an
-  output module and run at 0.500 of line rate each, against 0.99.
-- The count change of `pause_flows` is 1.470% where its rate change is
-  0.471%, against 1%.
-- The rate after a fence at C(8,8,8), 0.8928 of the unfenced rate, is not a
-  steady measurement.
-- The dispatcher misses 384 MHz by 174 ps at m = 16, and the whole design at
-  C(8,8,8) is not shown to meet it.
-
-The full list is under Known issues. None is a loss, duplication or
-reordering of cells or a hang.
+Release 1.0 will be cut on the RTL that the changes since the candidate of
+commit 1052be4 produce: the dispatcher's exact class-0 correction and summed
+CM cap, the per-location repair of a lost OM-to-CM return, and center-module
+choice from link backlog levels with moves of pinned queues. `VERSION` reads
+0x00010000. Main is not that release yet. The tables below name the RTL each
+figure was measured on, and the known issues that remain are listed at the
+end. None of them is a loss, duplication or reordering of cells or a hang.
 
 ## Build and test
 
@@ -117,36 +97,35 @@ parentheses ran that line of its list.
 
 ### Acceptance at the default size, C(8,8,8) with four classes
 
-The RTL column gives the design each figure was measured on. "1.0" is the
-RTL of this release, which has not changed since commit 1052be4. The other
-rows ran on earlier RTL and have not been run again on 1.0 for lack of
-machine time (listed below).
+The RTL column gives the commit whose RTL each figure was measured on. Commit
+1052be4 is the former release candidate. Rows of older RTL have not been run
+again for lack of machine time (listed below).
 
 | Use case and test | Result | Target | RTL | Measured by |
 |---|---|---|---|---|
-| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 1.0 | `make test` (`zero_load_latency.c888`) |
+| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 1052be4 | `make test` (`zero_load_latency.c888`) |
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells | at most 96 | before the IM park cap (a) | `make test-long` (`class0_latency`) |
 | 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c) | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | before the registered CM caps (b) | `make test-long` (`uniform.long`) |
-| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 1.0 | `make test-long` (`hot_spot.c888`) |
+| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 1052be4 | `make test-long` (`hot_spot.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
-| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1.0 | `make test-long` (`multicast_member_pause`) |
-| 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1.0 | `make test-long` (`fence_line_rate`), listed below |
-| 5. a line-rate flow through each fenced module in turn | 0.9929 of line rate, longest drain 21 cycles, no loss or reordering | | 1.0 | `make test-long` (`fence_flow`) |
-| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | 1.0 | `make test-long` (`reset_all_ports`) |
+| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1052be4 | `make test-long` (`multicast_member_pause`) |
+| 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1052be4 | `make test-long` (`fence_line_rate`), listed below |
+| 5. a line-rate flow through each fenced module in turn | 0.9929 of line rate, longest drain 21 cycles, no loss or reordering | | 1052be4 | `make test-long` (`fence_flow`) |
+| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | 1052be4 | `make test-long` (`reset_all_ports`) |
 
-The corner cases of the requirements at C(8,8,8), on 1.0:
+The corner cases of the requirements at C(8,8,8):
 
 | Corner case and test | Result | RTL | Measured by |
 |---|---|---|---|
-| a pinned flow whose center module is fenced mid-flow, three rounds | pass: the fenced module held 6 to 8 cells of the flow at the request, drained in 21 to 27 cycles, the flow moved to another module and every cell arrived once and in order | 1.0 | `make test-long` (`fence_pinned.c888`) |
-| a paused pair whose input location is at its cap | pass: 23 of 24 forced cells dropped as expected at the cap of 7, the flow of the same input and class at 1.0000 of offered, the held cells delivered in order after the pause | 1.0 | `make test-long` (`pause_queue_cap.c888`) |
-| multicast to all 64 ports with one member paused | the row of use case 4 above | 1.0 | `make test-long` (`multicast_member_pause`) |
-| reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 1.0 | `make test-long` (`reset_full.c888`) |
+| a pinned flow whose center module is fenced mid-flow, three rounds | pass: the fenced module held 6 to 8 cells of the flow at the request, drained in 21 to 27 cycles, the flow moved to another module and every cell arrived once and in order | 1052be4 | `make test-long` (`fence_pinned.c888`) |
+| a paused pair whose input location is at its cap | pass: 23 of 24 forced cells dropped as expected at the cap of 7, the flow of the same input and class at 1.0000 of offered, the held cells delivered in order after the pause | 1052be4 | `make test-long` (`pause_queue_cap.c888`) |
+| multicast to all 64 ports with one member paused | the row of use case 4 above | 1052be4 | `make test-long` (`multicast_member_pause`) |
+| reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 1052be4 | `make test-long` (`reset_full.c888`) |
 
-A double error in a cell's second beat passed at full size on 1.0
+A double error in a cell's second beat passed at full size on 1052be4
 (`ecc_double.c888`: 16 bit flips in data words 8 to 15 in the IM, CM and OM
 banks, every double-error count and poisoned drop as expected (7 of 7), then
 7 line-rate flows at 1.0000).
@@ -167,8 +146,8 @@ at its end, so its cells were late at the end and its rate kept: the worst,
 from port 61 to port 46 in class 3 on seed 150, differed by +1, -11, -2 and
 +21 cells, and its rate by 0.128%. (d) The RTL of commit bed3cc3, run
 straight in the simulator on two cores beside other jobs, without the pause
-monitor (`dv/tests/README.rst` gives each run's time and memory). Release
-1.0 adds two dispatcher changes to it, the registered resynchronization and
+monitor (`dv/tests/README.rst` gives each run's time and memory). Commit
+1052be4 adds two dispatcher changes to it, the registered resynchronization and
 the one-hot choice of the granted queue. With them, 33 unit and top-level
 lines gave the same result lines as before, a bounded comparison of the old
 and new matching agreed on every valid output for 16 cycles at C(2,2,2)
@@ -183,7 +162,7 @@ to 10,829, 0.384% of the cells offered where the steady-state method allows
 A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and 8 to
 10 GB while it runs at full load. Each `pause_flows` run above, two runs of
 22,000 cycles, took 28 to 32 minutes and 13.1 to 13.4 GiB at most on two
-cores beside other jobs. `fence_line_rate` on 1.0, two runs of about 26,000
+cores beside other jobs. `fence_line_rate` on 1052be4, two runs of about 26,000
 and 22,000 cycles at full load, took 46.7 minutes. With the pause monitor
 bound, which sorts what each flow waited on, a `pause_flows` run took 94
 minutes (`dv/tests/README.rst`).
@@ -194,7 +173,7 @@ minutes (`dv/tests/README.rst`).
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
-| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and 24 to 25 over 29 cells at C(8,16,4) on 1.0 (61 s, 6.0 GiB) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
+| zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and 24 to 25 over 29 cells at C(8,16,4) on 1052be4 (61 s, 6.0 GiB) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
 | class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 33 cycles (407 before the kept class-0 requests were offered again in the second pass) | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
@@ -251,7 +230,7 @@ minutes (`dv/tests/README.rst`).
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size. Slack is the synthesis estimate of
-the layout. Area includes the RAM macros. Every row is of the RTL of 1.0
+the layout. Area includes the RAM macros. Every row is of the RTL of 1052be4
 except flo_cm and flo_om, which were synthesized before the containment of
 control errors and before their module numbers became input ports.
 
@@ -273,7 +252,7 @@ control errors and before their module numbers became input ports.
 | flo_top at C(2,2,2), two classes, flat | 3 | 334,023 | 63,799 | 168 | 249,956 | `make gate-test` |
 
 flo_stats alone at default size meets the clock with 2 ps to spare on the
-RTL of 1.0, in 10.7 minutes and 4.0 GB beside a full-size simulation. The
+RTL of 1052be4, in 10.7 minutes and 4.0 GB beside a full-size simulation. The
 unit counts the ECC reports with one adder tree for each
 (port, class) counter and kind of error, 512 trees of 201 report bits each at
 default size. Synthesized alone as `flo_stats_ecc`, with the parameters that
@@ -312,7 +291,7 @@ alone it meets the clock (the unit table above). In that run the flo_cm,
 flo_om, flo_egress, flo_ingress and flo_im_buf models were reused from an
 earlier build, on RTL older than the dispatcher's, and the dispatcher and
 the top level took 9.8 minutes and 7.4 GB at most. A run of `make synth` on
-the RTL of 1.0 with the timer's models synthesized flo_ingress and flo_im_buf
+the RTL of 1052be4 with the timer's models synthesized flo_ingress and flo_im_buf
 (the unit table above) and was stopped after 49 minutes, beside two layouts,
 while the timer was still writing the model of flo_im_buf after 38 minutes,
 with the dispatcher, flo_cm, flo_om and flo_egress still to come:
@@ -402,18 +381,18 @@ the margin) and mended them, and the worst slew after detailed routing was
 
 | Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Make target |
 |---|---|---|---|---|---|---|---|---|
-| flo_ingress | 1.0 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
-| flo_im_buf | 1.0 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | 1.0 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | 1.0 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
-| flo_om | 1.0 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
-| flo_egress | 1.0 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
-| flo_credit | 1.0 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | 1.0 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
-| flo_stats | 1.0 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | 1.0 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
+| flo_ingress | 1052be4 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
+| flo_im_buf | 1052be4 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
+| flo_im_disp | 1052be4 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_cm | 1052be4 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_om | 1052be4 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
+| flo_egress | 1052be4 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
+| flo_credit | 1052be4 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
+| flo_fence | 1052be4 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_stats | 1052be4 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
+| flo_regs | 1052be4 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
-The RTL column names the design laid out. "1.0" is the RTL of this release.
+The RTL column names the commit whose RTL was laid out.
 flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
 it, after the module numbers of the first four became input ports and
 flo_stats changed its ECC counting. flo_cm gave the same figures as before, because its
@@ -435,7 +414,7 @@ one-hot grant choice and the registered resynchronization, took 3.6 minutes
 with its two proof jobs and 1.9 GB at most, on four threads with the machine
 otherwise idle.
 
-On the RTL of 1.0, with two layouts and the full-size synthesis sharing
+On the RTL of 1052be4, with two layouts and the full-size synthesis sharing
 eight cores, flo_cm took 36 minutes with its proof and 4.0 GB at most,
 flo_im_buf 21 minutes with its two proof jobs and 3.3 GB, flo_om 18
 minutes and 3.5 GB, flo_ingress 8.3 minutes and 1.3 GB, and flo_stats 7.6
@@ -479,7 +458,7 @@ values free.
 
 ## Known issues
 
-Release 1.0 ships with the issues below. Failing and unrun test lines are
+Main has the issues below. Failing and unrun test lines are
 listed one a line in `dv/tests/known_issues.txt`, failing proofs in
 `dv/formal/known_issues.txt` and failing models in
 `dv/murphi/known_issues.txt`. None of them is a loss, duplication or
@@ -487,7 +466,7 @@ reordering of cells or a hang.
 
 | Issue | Reason or figure |
 |---|---|
-| Most C(8,8,8) acceptance lines have not run on the RTL of 1.0 | On 1.0, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
+| Most C(8,8,8) acceptance lines have not run on the RTL of 1052be4 | On 1052be4, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), 0.9547 at C(4,4,4) (seed 14), and at 0.9560 and 0.9773 at C(4,5,4) and C(4,8,4) on the worst of four seeds, each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | The class-0 bound of a free queue can be broken | The dispatcher pipeline model finds a free class-0 queue with a cell and credit ungranted for more than `URGENT_SLOTS` + 3 eligible slots: dropped offers neither count toward the urgent rule nor keep the wait count of the class (F7 of `doc/design_review.rst`). The unit line `im_disp.model` reproduces both cases at m = 4: a cell that arrived at cycle 64 was granted at cycle 811, and another still waited at cycle 350, against 148. A fix met both cases and left `uniform.c222` unchanged, but its review found that two free class-0 queues of a bank offered in turn are still starved and lose half the bulk grants of their links, so it was not merged. A second fix counted every dropped offer with credit, kept the count on a free grant while another free class-0 queue was eligible, kept the free pointer on the queue about to turn urgent and reused its claimed link in the next slot with no bulk cell of the bank on it. It met the two cases and a third with two such queues (137, 131 and 141 cycles, bulk grants 145 of 148 on both links) and left `uniform.c222` unchanged, but its review found the count rising on every such grant, so that with every bank of an IM sending class 0 at one cell per slot on two CMs one bank was granted 31 cells in 1,660 cycles against 341 before, and the model still breaks the bound at a pinned class-0 queue, a case that existed before either fix. It was not merged either. The top-level class-0 lines pass (`class0_free_queue` and `class0_latency.short` at 33 cycles, limit 96). |
@@ -501,7 +480,7 @@ reordering of cells or a hang.
 | A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
 | The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | `flo_im_disp` misses 384 MHz at m = 16 | At m = 16 the dispatcher misses by 174 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), where it had missed by 921 ps. At m = 8 it meets the clock with 16 ps to spare and at m = 12 with 9 ps, where it had missed by 252 ps. The granted queue is now chosen one-hot from candidates computed beside the matching from the registers of stage b, and the `resync` request is registered before it clears the credit counts, which took the matching and the `resync` path (609 ps short at m = 16) off the worst paths. The worst path at m = 16 runs from the registered CM caps through the least loaded link of the free pick to a free-queue register of the candidate stage, as at m = 8. A matching of one chain of first-free picks per pass met the clock at m = 16 in a synthesis of `flo_im_match` alone, but delivered 0.9890 of offered on `uniform.c222` (seed 60) against 0.9930, and was not kept. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
-| Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1.0 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
+| Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1052be4 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
