@@ -269,63 +269,6 @@ gains. The counts per crosspoint bank are a placement hint only. They rise with
 every charge, fall with every return, and restart from 0 when their CM is
 resynchronized.
 
-Moves
-~~~~~
-
-Placement by the IM's own load cannot see the cells of other IMs, and a
-pinned queue that never drains never moves, so line-rate flows of two IMs to
-one OM can share one CM's link to it for good. Every CM therefore reports to
-every IM a level of its link backlog per (OM, class), and the dispatcher moves
-pinned queues off backlogged links (``flo_im_level``, ``flo_im_move``). The
-rule, its wait ``MOVE_WAIT`` and bound ``MOVE_BOUND`` are specified under
-Center-module moves in the interface specification.
-
-``flo_im_level`` decodes the lanes and registers the levels, and a cycle
-later, per (OM, class), the CMs in service with the lowest level (ties broken
-by the level of the last class) and the CMs above one loop while another is
-lower. Stage A reads those registers like the credit flags, so the levels add
-no logic to the matching chain. Stage A offers per (bank, class) one pinned
-queue in the move condition, picked round robin like the stalled queue of the
-hold rule, and ``flo_im_move`` counts per (bank, class) the slots in which
-there is one.
-
-The state of a move is kept per (OM, class) of the IM, not per queue: a busy
-flag, the bank and port of the moving queue and its age. A move is a hold
-through the hold port of ``flo_im_queue``, issued in write cycles because the
-hold rule issues its holds in read cycles, and a hold of the hold rule takes
-a free (OM, class) place as well. A move ends when its queue is no longer
-held, which is when its count reaches 0 and it is free, and is given up at
-``MOVE_BOUND`` by a release to ``flo_im_queue`` that clears the hold and the
-mark that keeps the queue off its old CM. A queue released that way keeps its
-pin and its cells, so a release cannot break order either.
-
-A free queue keeps the mark of its hold or move until it is granted to
-another CM, and ``flo_im_queue`` keeps beside the mark whether it was set by
-a move or by the hold rule. Stage A masks the credit flags of such a queue
-with the CMs in service other than its old one, and for a moved queue, of
-those the ones with the lowest level if any, before the free pick. The mask holds no credit, so it is ready early
-and adds one AND to the path from the credit flags to the free-queue
-registers. Other free queues are placed without levels. Placing every free queue by level put the free queues of many
-IMs on the same links with low levels under uniform load and delivered 0.9930
-of offered at C(4,4,4) without settling, against 1.0009 without it
-(``make test``, line ``uniform``).
-
-The wait of an IM grows with its number so that two IMs that share a link
-do not both move. A lower class that shares a link with a higher class at line
-rate gets no slot of it, so its move cannot finish and is given up, and the
-higher-class flow moves when the level of the last class, which counts every
-class, reaches one loop at that link. The lower-class queue must then stay
-where it is. Its location is still full when the higher-class flow leaves, so
-the hold rule for a queue without credit would hold it again within a few
-slots, it would drain at full rate and be placed on the least-loaded CM,
-which is often the CM the higher-class flow has just taken, because the two
-IMs see the same loads. Placed by level it would go there too, because a
-line-rate flow leaves no cells waiting on its link. The hold rule of a bank
-therefore holds nothing for ``HOLD_QUIET`` (16) slots after a move of the
-bank is given up, and a queue held by the hold rule is placed by load. In
-``permutation.shift.c484`` this raised the worst flow from 0.1048 to 0.9990
-with no move in the window, and in ``om_fan_in.c222`` from 0.10 to 1.000.
-
 Order holds because a queue has cells in at most one CM, the second invariant.
 All cells of a queue in the center stage sit in one CM location, which is a
 FIFO, and every CM-to-OM link has the same latency. A later cell can leave for

@@ -940,65 +940,91 @@ the manuals.
      - proposed ``om_fan_in`` with one OM-to-CM return of the shared CM lost
        and ``AUTO_FENCE`` clear
    * - J8
-     - At m = n a permutation uses every link of each IM, so a queue moved
-       off a shared CM link lands on a link that another bank of its IM
-       already uses. Both flows then run at half rate, neither link to an
-       OM reads ``LEVEL_HIGH``, and no move follows.
+     - In a permutation at m = n each IM's flows use all its links, and a
+       moved queue may not return to the CM it left, so it always lands on a
+       link that another bank of its IM uses. At C(4,4,4), IM 0's flow to OM 1
+       leaves CM 0 for the only idle CM toward OM 1, whose IM link carries IM
+       0's flow to OM 2. Both run at 0.5, the levels stay low and both
+       locations have credit, so neither a move nor a hold follows.
      - serious
-     - Partly. A queue released by the hold rule is placed by load, without
-       levels, and the credit hold of a bank waits 16 slots after a given-up
-       move. ``permutation.random`` and its seeds rose from 0.2106, 0.8286
-       and 0.3692 to 0.6178, 0.9995 and 0.9306, and ``permutation.shift.s2``
-       passes. Holding the resident queue of the shared link instead of the
-       one just placed is not built, and ``permutation.shift`` and its first
-       seed stay near their old figures (0.8791, 0.4772).
-     - ``permutation.shift``, ``permutation.random`` and their seeds, the
-       failing ones listed in ``dv/tests/known_issues.txt``
+     - Open. Hold the resident queue of an IM link that two banks' backlogged
+       queues share while another link of the IM idles, the hold of R3, and
+       place it by the IM's own load among CMs below ``LEVEL_HIGH``, so that
+       it takes the idle link.
+     - permutation lines at m = n with every flow gated, and a proposed
+       directed case of this placement
    * - J9
-     - At m = 2 a starved lower-class flow starts a move at once after each
-       one is given up, and after the higher-class flow moves it follows it
-       to the only other CM.
+     - At C(2,2,2) a class-1 flow beside a class-0 flow at 0.95 cannot drain,
+       so its moves are given up, and because its count restarts only when no
+       queue is in the move condition it is held nearly all the time. When
+       the class-0 flow moves to CM 0, the held class-1 queue drains and,
+       barred from CM 1, follows it. The pair swaps CMs about every 140 slots
+       and the class-1 flow runs at about 0.1 of line rate.
      - serious
-     - The credit hold rule of a bank holds nothing for 16 slots after a
-       move of the bank is given up, and a queue released by the hold rule
-       is placed by load, so the starved queue stays on its link when the
-       higher-class flow moves. A grant condition per queue (two flags aged
-       every 8 slots) was built and taken back, because it lowered
-       ``uniform.c222`` on seeds 60 and 2 to 0.9882 and 0.9883 over steady
-       windows, against 0.9905 and 0.9951 without it.
-     - ``om_fan_in.c222`` (1.000), ``permutation.shift.c484`` (0.9990)
+     - Open. A queue should start a move only if it was itself granted within
+       the last loop (10 slots), and the count should restart when a move
+       starts. The same condition kept per bank and class was built and taken
+       back, and it would not have held, because another class-1 flow of the
+       same input keeps it true for the starved queue.
+     - ``om_fan_in.c222`` with both flows gated, also with a third flow of
+       the same input and class
    * - J10
-     - A paused queue at its cap is in the move condition when a shared link
-       beside it reads ``LEVEL_HIGH``, so it can take its IM's move of that
-       (OM, class) and delay the move of the flow that needs it.
+     - The move condition does not ask that the queue itself waits for the
+       link. A parked queue on a CM whose link two other flows share enters
+       it, takes its IM's (OM, class) place, cannot drain, is given up after
+       64 slots and is due again at once, and its credit hold takes the place
+       after every release. A flow of the same IM that needs to move waits 64
+       slots for each round the parked queue wins, and at worst for the other
+       IM's longer wait.
      - serious
-     - The same grant condition would fix it and was taken back (J9). A move
-       of a queue that cannot drain is given up after ``MOVE_BOUND`` slots.
-     - ``pause_parked.three``, ``pause_in_turn``
+     - Open. The per-queue grant condition of J9, and a hold takes a free
+       place only when no queue in the move condition waits for it.
+     - ``pause_parked.three``, ``pause_in_turn``, the hard placement of
+       ``pause_flows``, and a proposed directed case with the moving flow's
+       rate
    * - J11
-     - Two IMs whose counts start 72 slots apart reach their waits in the
-       same slot and move together.
+     - The waits differ by 72 slots between IMs, but a count need not start
+       when the sharing does. A queue placed by load onto a shared link, or a
+       (bank, class) count already running for another queue, lets two IMs
+       start their moves in one slot and meet again on the same idle CM.
      - minor
-     - None in this build. They separate at the next round.
-     - ``om_fan_in``
+     - Open. Draw the wait again for each move, or count per queue.
+     - proposed ``om_fan_in`` with the second flow placed 72 slots after the
+       sharing began
    * - J12
-     - A level lane stuck at zero is a valid codeword of every level
-       ``LEVEL_IDLE``, and uncorrectable lanes are not counted.
+     - A level lane with an uncorrectable error is not counted, and a lane
+       stuck at zero is a valid codeword of every level ``LEVEL_IDLE``. With
+       IM 3's copy of CM 5's lane stuck, a queue that IM 3 releases goes to
+       CM 5 unless another CM also reads idle, and none there ever moves, so
+       IM 3's moved flows collect on CM 5's links.
      - minor
-     - None in the dispatcher, which only decodes the lane.
-     - none
+     - Open. Invert the lane's check bits so that zero is no codeword, and
+       count uncorrectable level lanes per CM.
+     - proposed level lane forced to zero for a whole run, beside the
+       unreadable-lane lines
    * - J13
-     - Multicast queues never move, so two line-rate multicast flows pinned
-       to one CM share its links for good.
+     - Multicast queues never move, so two line-rate multicast flows of
+       different IMs that share a CM's link to a common OM stay at 0.5 each,
+       against the line rate for one port's multicast that the interface
+       specification states.
      - minor
-     - Stated in the interface specification (Center-module moves).
-     - none
+     - The interface specification now states that two such flows share
+       those links at half rate each while both stay backlogged.
+     - proposed ``multicast_rate`` with a second IM's multicast to an
+       overlapping group
    * - J14
-     - A higher-class flow at line rate starves lower classes on every link
-       it is placed on and moves about every 100 slots without gain.
+     - Wherever a higher-class flow near line rate goes, the lower classes on
+       its link to its OM fill their locations and raise the last-class
+       level. With class 0 at 0.95 from IM 0 to a port of OM 1 and class 1
+       at about 0.3 on every CM's link to OM 1, the class-0 flow moves about
+       every 100 slots and is held for 7 of them, 0.93 of line rate at most,
+       and no class-1 cell gains.
      - minor
-     - None in this build.
-     - none
+     - Open. Back off a queue's wait after each of its moves, or start a move
+       on the last-class level only toward a CM whose last-class level is
+       idle.
+     - proposed directed line of this traffic with the flow's rate and the
+       moves per 1,000 slots
    * - J15
      - The correction is exact for class-0 unicast candidates only, and a
        multicast candidate beside a stage-D grant that writes one of its banks

@@ -321,98 +321,6 @@ the m center modules, 2,048 cells (256 KiB of cell data) at default size, so a
 share of 19 would add 20,480 cells, 2.5 MiB of cell data, to the 86,272 cells
 of the fabric.
 
-Center-module moves
--------------------
-
-Each input module chooses the center module of a queue on its own. A free
-queue is placed on a center module in service with credit for its location,
-and a queue with cells in a center module stays pinned to it. Two line-rate
-flows of different input modules to ports of one output module can therefore
-land on the same center-to-output link, where they share its one cell per
-slot. The dispatcher moves such a queue with the link backlog levels of every
-center module (Link backlog levels, below).
-
-A pinned unicast queue with cells is in the move condition in a slot when
-both of these hold:
-
-- its center module reports ``LEVEL_HIGH`` or ``LEVEL_MAX`` toward its
-  (output module, class), or toward (output module, c - 1), whose level counts
-  the cells of every class, while another center module in service reports a
-  lower level for the same (output module, class)
-- another center module in service has credit for its location
-
-Each (bank, class) of an input module counts the consecutive slots in which
-one of its queues is in the condition, and the count restarts only when none
-is. When it reaches ``MOVE_WAIT`` slots, the queue starts a move: it is held,
-so it gets no grant, until its cells have left the old center module and
-their returns have arrived. It is then placed as a free queue, never on the
-center module it left while another one is in service, and on the center
-modules in service with the lowest level for its (output module, class), ties
-going to the lowest level of (output module, c - 1). It waits for credit
-there rather than take another center module. Each move start pulses
-``m_move`` of the dispatcher for one cycle and adds 1 to ``MOVE_COUNT``.
-
-A queue released by the hold rule (Dispatch in the design manual) is also
-kept off the center module it left, but is otherwise placed without levels,
-like every other free queue. A queue held because a higher-class flow at line
-rate took its link would otherwise follow that flow to its next center
-module, whose link reads ``LEVEL_IDLE`` because a line-rate flow leaves no
-cells waiting. Free queues are placed without levels because a free queue
-held to fewer links costs the matching slots.
-
-==================  ==========================  ===============================================
-Name                Value (slots)               Meaning
-==================  ==========================  ===============================================
-``MOVE_WAIT``       64 + 72 * b                 slots in the condition before IM b starts a move
-``MOVE_BOUND``      64                          slots after which an unfinished move is given up
-``HOLD_QUIET``      16                          slots after a give-up in which the bank's credit hold is off
-==================  ==========================  ===============================================
-
-``MOVE_WAIT`` differs between two input modules by 72 slots, more than a
-move lasts (a capped location of 10 cells drained at half rate plus the level
-latency), so two input modules sharing a link do not leave it in the same
-slot. At most one queue of an input module per (output module, class) is
-moving, and a bank starts at most one move per slot. A hold of the hold rule
-(Dispatch in the design manual) takes that place too while it is free. A move
-that has not finished after ``MOVE_BOUND`` slots is given up: the queue is
-released, stays pinned and gets grants to its center module again, and the
-place is free for another queue. For ``HOLD_QUIET`` slots after a give-up,
-the hold rule for a queue without credit on its center module holds no queue
-of that bank, so a starved queue whose move was given up stays on its link
-once the flow that starved it has moved away. A queue pinned to a center module under
-repair never starts a move, and multicast queues never move.
-
-A move costs its flow one drain of its cells in the old center module, at
-most ``1 + CM_LOC_CAP`` (10) cells, during which new cells of the flow wait in
-the input module. Holding only delays grants, so a move never changes a
-credit count, the order of a flow or the cells delivered. Cells held by OM
-credit (a paused or congested port) do not count toward a level, so a paused
-pair never starts a move, and a move of a queue whose port is paused
-meanwhile is given up after ``MOVE_BOUND`` slots.
-
-What a user can expect:
-
-- Two line-rate flows of different input modules that share one
-  center-to-output link are separated within about ``MOVE_WAIT`` of the
-  earlier input module plus one drain, and then both run at line rate.
-- A flow of a lower class that shares a link with a higher class at line
-  rate gets no slot of it, so its own cells cannot drain and its move is given
-  up. It is freed when the higher-class flow moves, on the level of the last
-  class at that link, after about ``MOVE_WAIT`` of that flow's input module
-  plus one drain. The lower-class flow then keeps its link and runs at its
-  offered load.
-- A permutation at m = n (every input one flow at 0.95 to a distinct output)
-  needs each output module's n flows and each input module's n flows on
-  distinct center modules. The moves do not always reach such a placement,
-  and single flows of permutation traffic can then run well below their
-  offered load.
-- Parked pairs are not moved, and the rule for flows beside parked pairs
-  above is unchanged by moves.
-- Multicast queues never move. Two line-rate multicast flows of different
-  input modules whose queues are pinned to one center module share its links
-  to the output modules their groups have in common, at half rate each, as
-  long as both stay backlogged.
-
 A poisoned cell (an uncorrectable error was found in its data) is never sent.
 The egress discards it when it would be served and counts it in
 ``DROP_POISON``. Its credit returns as for a cell sent.

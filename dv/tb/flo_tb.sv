@@ -159,7 +159,6 @@ module flo_tb #(
   int fill_every;
   longint window_fabric[2];
   longint window_upstream[2];
-  int window_moves;
   bit window_sampled[2];
 
   always #5 clk = ~clk;
@@ -190,7 +189,6 @@ module flo_tb #(
       // window ends and fill trace
       for (int side = 0; side < 2; side++)
         if (cycle == (side ? window_high : window_low) - 1) sample_window(side);
-      if (cycle >= window_low && cycle < window_high) window_moves += $countones(dut.im_move);
       if (fill_every > 0 && cycle % fill_every == 0)
         $display("fill: cycle %0d inside_fabric=%0d owed_upstream=%0d offered=%0d", cycle,
                  count(COUNT_PENDING, 0), count(COUNT_BACKLOG, 0), offered_in_window());
@@ -467,7 +465,6 @@ module flo_tb #(
     window_low  = low;
     window_high = high;
     window_sampled = '{1'b0, 1'b0};
-    window_moves = 0;
     if (low <= cycle) sample_window(0);
     flo_model_window(low, high);
   endtask
@@ -508,8 +505,6 @@ module flo_tb #(
         "RESULT steady_window %s inside_fabric=%0d>%0d owed_upstream=%0d>%0d offered=%0d change=%.3f%% limit=0.2%%%s",
         what, window_fabric[0], window_fabric[1], window_upstream[0], window_upstream[1], offered,
         offered > 0 ? 100.0 * real'(change) / real'(offered) : 0.0, gated ? "" : " (not gated)");
-    $display("RESULT moves %s moves=%0d per_1000_slots=%.2f (not gated)", what, window_moves,
-             1000.0 * real'(window_moves) / real'(line_slots(window_high - window_low)));
     if (gated)
       check(sampled && offered > 0 && size * 500 < offered, $sformatf(
             "not a measurement: the cells inside the fabric changed by %0d over the window of %s, 0.2%% of the %0d offered is %.1f",

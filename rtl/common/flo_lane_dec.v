@@ -12,13 +12,7 @@ module flo_lane_dec #(
   wire        double_error;
 
   // the missing data bits are zero, so the shortened code needs no other decoder
-  generate
-    if (DATA_W < 64) begin : g_pad
-      assign word = {{(64 - DATA_W) {1'b0}}, lane[DATA_W-1:0]};
-    end else begin : g_full
-      assign word = lane[63:0];
-    end
-  endgenerate
+  assign word = {{(64 - DATA_W) {1'b0}}, lane[DATA_W-1:0]};
 
   flo_secded_dec dec (
       .code  ({lane[DATA_W+:8], word}),

@@ -6,18 +6,9 @@ module flo_lane_enc #(
 );
 
   wire [71:0] code;
-  wire [63:0] word;
-
-  generate
-    if (DATA_W < 64) begin : g_pad
-      assign word = {{(64 - DATA_W) {1'b0}}, data};
-    end else begin : g_full
-      assign word = data[63:0];
-    end
-  endgenerate
 
   flo_secded_enc enc (
-      .data(word),
+      .data({{(64 - DATA_W) {1'b0}}, data}),
       .code(code)
   );
 

@@ -13,16 +13,12 @@ module flo_im_cand #(
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_free,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_held,
     input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_avoid,
-    input  wire [          MOD_PORTS*MODULES*CLASSES+CLASSES-1:0] q_moved,
     input  wire [(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     input  wire [                            CLASSES*MODULES-1:0] mc_omset,
     input  wire [                            CLASSES*MODULES-1:0] mc_after,
     input  wire [                                    CLASSES-1:0] mc_turn,
     input  wire [                            CENTERS*CENTERS-1:0] rank,
     input  wire [                            CENTERS*MODULES-1:0] light,
-    input  wire [                    MODULES*CLASSES*CENTERS-1:0] best,
-    input  wire [                    MODULES*CLASSES*CENTERS-1:0] over,
-    input  wire [                                    CENTERS-1:0] no_move,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred1_uc,
     input  wire [          CENTERS*CLASSES*MOD_PORTS*MODULES-1:0] cred2_uc,
     input  wire [                    CENTERS*CLASSES*MODULES-1:0] cred1_mc,
@@ -62,9 +58,7 @@ module flo_im_cand #(
     output reg  [                $clog2(MOD_PORTS*MODULES+1)-1:0] turn_idx_reg,
     output reg                                                    turn_two_reg,
     output reg  [                            CLASSES*MODULES-1:0] after_oms_reg,
-    output reg  [                            CLASSES*CENTERS-1:0] after_room_reg,
-    output reg  [                                    CLASSES-1:0] move_vld_reg,
-    output reg  [        CLASSES*$clog2(MOD_PORTS*MODULES+1)-1:0] move_idx_reg
+    output reg  [                            CLASSES*CENTERS-1:0] after_room_reg
 );
 
   `include "flo_defs.vh"
@@ -86,18 +80,12 @@ module flo_im_cand #(
       wire [SLICE-1:0] two;
       wire [SLICE-1:0] avoid;
       wire [SLICE*CENTERS-1:0] pin;
-      // class 0 takes its pinned queues from the turn pick, without this vector
-      /* verilator lint_off UNUSEDSIGNAL */
       wire [SLICE*CENTERS-1:0] cred1;
-      /* verilator lint_on UNUSEDSIGNAL */
       wire [SLICE*CENTERS-1:0] cred2;
       wire [SLICE*CENTERS-1:0] empty;
       wire [SLICE*CENTERS-1:0] pool2;
       wire [SLICE*CENTERS-1:0] share2;
       wire [SLICE*CENTERS-1:0] spread;
-      wire [SLICE*CENTERS-1:0] lowest;
-      wire [SLICE*CENTERS-1:0] placed;
-      wire [SLICE-1:0] movable;
       wire [SLICE*MODULES-1:0] oms;
       wire [SLICE-1:0] any_credit;
       wire [SLICE-1:0] stalled;
@@ -119,9 +107,6 @@ module flo_im_cand #(
         if (e < PORTS) begin : g_uc
           assign base[e] = q_nonempty[Q] && !q_held[Q];
           assign oms[e*MODULES+:MODULES] = {{(MODULES - 1) {1'b0}}, 1'b1} << (e / MOD_PORTS);
-          localparam integer PAIR = (e / MOD_PORTS) * CLASSES + p;
-          localparam integer LAST_PAIR = (e / MOD_PORTS) * CLASSES + CLASSES - 1;
-          wire [CENTERS-1:0] over_here = over[PAIR*CENTERS+:CENTERS] | over[LAST_PAIR*CENTERS+:CENTERS];
           assign open[e] = sum_open[((e/MOD_PORTS)*(MOD_PORTS+1)+e%MOD_PORTS)*CLASSES+p];
           for (j = 0; j < CENTERS; j = j + 1) begin : g_cm
             assign room1[j] = cred1_uc[(j*CLASSES+p)*PORTS+e];
@@ -131,11 +116,6 @@ module flo_im_cand #(
             assign pool2[e*CENTERS+j] = pool_two[j*MODULES+e/MOD_PORTS];
             assign share2[e*CENTERS+j] = share_two[(j*MODULES+e/MOD_PORTS)*CLASSES+p];
           end
-          assign lowest[e*CENTERS+:CENTERS] = best[PAIR*CENTERS+:CENTERS];
-
-          // its link is backlogged while a lower one has room
-          assign movable[e] = base[e] && !free[e] && !avoid[e]
-              && |(pin_here & over_here & ~no_move) && |(credit_here & ~pin_here);
         end else begin : g_mc
           // a multicast cell needs room in every crosspoint bank of its set
           assign base[e] = q_nonempty[Q] && !q_held[Q] && mc_turn[p];
@@ -150,8 +130,6 @@ module flo_im_cand #(
             assign pool2[e*CENTERS+j] = 1'b0;
             assign share2[e*CENTERS+j] = 1'b0;
           end
-          assign lowest[e*CENTERS+:CENTERS] = {CENTERS{1'b1}};
-          assign movable[e] = 1'b0;
         end
 
         assign cred1[e*CENTERS+:CENTERS] = room1;
@@ -169,18 +147,7 @@ module flo_im_cand #(
         wire shared = |(held_in & (held_in - 1'b1));
         assign stalled[e] = base[e] && !free[e] && any_credit[e] && (open[e] || !shared)
             && !(|(pin_here & credit_here)) && |(pin_here & cm_enable);
-        // A queue released by a hold or a move never goes back to the link it
-        // left while another is in service, and a moved queue takes the lowest
-        // link backlog toward its destination first. A queue of the hold
-        // rules is placed by load only, because a starved queue would follow
-        // the line-rate flow that starved it, whose link reads idle. The mask
-        // leaves out credit, so it is ready before the free pick.
-        wire [CENTERS-1:0] away = ~pin_here & cm_enable;
-        wire [CENTERS-1:0] away_low = away & lowest[e*CENTERS+:CENTERS];
-        wire [CENTERS-1:0] allowed = !(avoid[e] && |away) ? {CENTERS{1'b1}} :
-            (q_moved[Q] && |away_low) ? away_low : away;
-        assign placed[e*CENTERS+:CENTERS] = room1 & allowed;
-        assign free_elig[e] = base[e] && free[e] && |(credit_here & allowed);
+        assign free_elig[e] = base[e] && free[e] && any_credit[e];
         assign pin_elig[e] = base[e] && !free[e] && !avoid[e] && |(pin_here & credit_here);
       end
 
@@ -307,7 +274,10 @@ module flo_im_cand #(
       wire [CENTERS-1:0] free_empty;
       wire [CENTERS-1:0] free_pool2;
       wire [CENTERS-1:0] free_share2;
+      wire [CENTERS-1:0] free_pin;
+      wire [CENTERS-1:0] free_other;
       wire [CENTERS-1:0] free_light;
+      wire free_avoid = |(free_gnt & avoid);
 
       flo_rr_pick #(
           .WIDTH(SLICE)
@@ -320,15 +290,18 @@ module flo_im_cand #(
       );
 
       for (j = 0; j < CENTERS; j = j + 1) begin : g_free
-        assign free_req[j] = cm_enable[j] && |(free_gnt & column(placed, j));
+        assign free_req[j]   = cm_enable[j] && |(free_gnt & column(cred1, j));
         assign free_cred2[j] = |(free_gnt & column(cred2, j));
         assign free_empty[j] = |(free_gnt & column(empty, j));
         assign free_pool2[j] = |(free_gnt & column(pool2, j));
         assign free_share2[j] = |(free_gnt & column(share2, j));
+        assign free_pin[j]   = |(free_gnt & column(pin, j));
         assign free_light[j] = |(free_gnt & column(spread, j));
       end
 
-      wire [CENTERS-1:0] free_placed = free_req;
+      // a queue released by the hold rule skips its old center module once
+      assign free_other = free_req & ~free_pin;
+      wire [CENTERS-1:0] free_placed = (free_avoid && |free_other) ? free_other : free_req;
 
       // Spread over the crosspoint banks of the destination's output module,
       // but only while at least two links are left, because a free candidate
@@ -363,30 +336,13 @@ module flo_im_cand #(
           .any    (stall_any)
       );
 
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [SLICE-1:0] move_gnt;
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [SLICE_W-1:0] move_idx;
-      wire move_any;
-      flo_rr_pick #(
-          .WIDTH(SLICE)
-      ) u_move (
-          .req    (movable),
-          .start  (free_ptr[p*SLICE_W+:SLICE_W]),
-          .gnt    (move_gnt),
-          .gnt_idx(move_idx),
-          .any    (move_any)
-      );
-
       always @(posedge clk) begin
         if (rst) begin
           free_vld_reg[p]  <= 1'b0;
           stall_vld_reg[p] <= 1'b0;
-          move_vld_reg[p]  <= 1'b0;
         end else if (load) begin
           free_vld_reg[p]  <= free_any;
           stall_vld_reg[p] <= stall_any;
-          move_vld_reg[p]  <= move_any;
         end
       end
 
@@ -402,7 +358,6 @@ module flo_im_cand #(
           free_share2_reg[p*CENTERS+:CENTERS] <= free_share2;
           free_oms_reg[p*MODULES+:MODULES] <= select_oms(free_gnt, oms);
           stall_idx_reg[p*SLICE_W+:SLICE_W] <= stall_idx;
-          move_idx_reg[p*SLICE_W+:SLICE_W] <= move_idx;
         end
       end
     end

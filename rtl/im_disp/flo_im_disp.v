@@ -4,8 +4,7 @@ module flo_im_disp #(
     parameter MODULES = 8,
     parameter CLASSES = 4,
     parameter HOLD_SLOTS = 5,
-    parameter URGENT_SLOTS = 64,
-    parameter QUIET_SLOTS = 16
+    parameter URGENT_SLOTS = 64
 ) (
     input  wire                                                           clk,
     input  wire                                                           rst,
@@ -32,6 +31,13 @@ module flo_im_disp #(
 
   `include "flo_defs.vh"
 
+  // levels are not used by placement yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CENTERS*LANE_LEVEL_W-1:0] level_lane = s_level_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign m_move = 1'b0;
+
   localparam SLICE = PORTS + 1;
   localparam SLICE_W = $clog2(SLICE);
   localparam LOAD_W = 16;
@@ -41,9 +47,6 @@ module flo_im_disp #(
   localparam [HOLD_W-1:0] HOLD_FIRE = HOLD_FIRE_INT[HOLD_W-1:0];
   localparam [HOLD_W-1:0] HOLD_STEP = 2;
   localparam URGENT_W = $clog2(URGENT_SLOTS + 1);
-  localparam QUIET_W = $clog2(QUIET_SLOTS + 1);
-  localparam integer QUIET_SLOTS_INT = QUIET_SLOTS;
-  localparam [QUIET_W-1:0] QUIET_FULL = QUIET_SLOTS_INT[QUIET_W-1:0];
   localparam integer PORTS_INT = PORTS;
   localparam integer UC_INT = UC_QUEUES;
   localparam integer CLASSES_INT = CLASSES;
@@ -70,7 +73,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*QUEUES-1:0] q_free;
   wire [MOD_PORTS*QUEUES-1:0] q_held;
   wire [MOD_PORTS*QUEUES-1:0] q_avoid;
-  wire [MOD_PORTS*QUEUES-1:0] q_moved;
   wire [MOD_PORTS*QUEUES*CENTERS-1:0] q_pin;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_omset;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] mc_after;
@@ -93,17 +95,8 @@ module flo_im_disp #(
   reg [MOD_PORTS-1:0] take_vld;
   reg [MOD_PORTS*QUEUE_W-1:0] take_queue;
   reg [MOD_PORTS*CM_W-1:0] take_link;
-  reg [MOD_PORTS-1:0] rule_hold_vld;
-  reg [MOD_PORTS*QUEUE_W-1:0] rule_hold_queue;
-  reg [MOD_PORTS*SLICE_W-1:0] rule_hold_idx;
-  reg [MOD_PORTS*CLASS_W-1:0] rule_hold_class;
-  wire [MOD_PORTS-1:0] release_vld;
-  wire [MOD_PORTS*QUEUE_W-1:0] release_queue;
-  wire [MOD_PORTS-1:0] move_hold_vld;
-  wire [MOD_PORTS*QUEUE_W-1:0] move_hold_queue;
-  wire [MOD_PORTS-1:0] hold_vld;
-  wire [MOD_PORTS*QUEUE_W-1:0] hold_queue;
-  wire [MOD_PORTS-1:0] hold_moved = ~rule_hold_vld;
+  reg [MOD_PORTS-1:0] hold_vld;
+  reg [MOD_PORTS*QUEUE_W-1:0] hold_queue;
   reg [CENTERS-1:0] charge_vld;
   reg [CENTERS-1:0] charge_mc;
   reg [CENTERS*CLASS_W-1:0] charge_class;
@@ -116,33 +109,29 @@ module flo_im_disp #(
       .MODULES  (MODULES),
       .CLASSES  (CLASSES)
   ) u_queue (
-      .clk          (clk),
-      .rst          (rst),
-      .enq_vld      (enq_vld),
-      .enq_queue    (enq_queue),
-      .enq_omset    (enq_omset),
-      .take_vld     (take_vld),
-      .take_queue   (take_queue),
-      .take_link    (take_link),
-      .hold_vld     (hold_vld),
-      .hold_queue   (hold_queue),
-      .hold_moved   (hold_moved),
-      .release_vld  (release_vld),
-      .release_queue(release_queue),
-      .ret_vld      (ret_vld),
-      .ret_payload  (ret_payload),
-      .resync       (resync),
-      .repair       (repair),
-      .q_nonempty   (q_nonempty),
-      .q_two        (q_two),
-      .q_free       (q_free),
-      .q_held       (q_held),
-      .q_avoid      (q_avoid),
-      .q_moved      (q_moved),
-      .q_pin        (q_pin),
-      .mc_omset     (mc_omset),
-      .mc_after     (mc_after),
-      .fatal        (queue_fatal)
+      .clk        (clk),
+      .rst        (rst),
+      .enq_vld    (enq_vld),
+      .enq_queue  (enq_queue),
+      .enq_omset  (enq_omset),
+      .take_vld   (take_vld),
+      .take_queue (take_queue),
+      .take_link  (take_link),
+      .hold_vld   (hold_vld),
+      .hold_queue (hold_queue),
+      .ret_vld    (ret_vld),
+      .ret_payload(ret_payload),
+      .resync     (resync),
+      .repair     (repair),
+      .q_nonempty (q_nonempty),
+      .q_two      (q_two),
+      .q_free     (q_free),
+      .q_held     (q_held),
+      .q_avoid    (q_avoid),
+      .q_pin      (q_pin),
+      .mc_omset   (mc_omset),
+      .mc_after   (mc_after),
+      .fatal      (queue_fatal)
   );
 
   // center module enables, registered to keep the fence unit's decode off the
@@ -185,24 +174,6 @@ module flo_im_disp #(
       .light_reg   (light),
       .sum_room    (sum_room),
       .fatal       (credit_fatal)
-  );
-
-  // link backlog levels
-  wire [MODULES*CLASSES*CENTERS-1:0] level_best;
-  wire [MODULES*CLASSES*CENTERS-1:0] level_over;
-
-  flo_im_level #(
-      .MOD_PORTS(MOD_PORTS),
-      .CENTERS  (CENTERS),
-      .MODULES  (MODULES),
-      .CLASSES  (CLASSES)
-  ) u_level (
-      .clk         (clk),
-      .rst         (rst),
-      .enable      (en_in_reg),
-      .s_level_lane(s_level_lane),
-      .best_reg    (level_best),
-      .over_reg    (level_over)
   );
 
   // stage a: rotation, load rank and enables
@@ -341,8 +312,6 @@ module flo_im_disp #(
   wire [MOD_PORTS*CLASSES*SLICE_W-1:0] stall_idx;
   wire [MOD_PORTS*CLASSES*MODULES-1:0] after_oms;
   wire [MOD_PORTS*CLASSES*CENTERS-1:0] after_room;
-  wire [MOD_PORTS*CLASSES-1:0] move_vld;
-  wire [MOD_PORTS*CLASSES*SLICE_W-1:0] move_idx;
 
   genvar a;
   genvar p;
@@ -359,102 +328,62 @@ module flo_im_disp #(
           .MODULES  (MODULES),
           .CLASSES  (CLASSES)
       ) u_cand (
-          .clk            (clk),
-          .rst            (rst),
-          .load           (load_a),
-          .cm_enable      (en_in_reg),
-          .q_nonempty     (q_nonempty[a*QUEUES+:QUEUES]),
-          .q_two          (q_two[a*QUEUES+:QUEUES]),
-          .q_free         (q_free[a*QUEUES+:QUEUES]),
-          .q_held         (q_held[a*QUEUES+:QUEUES]),
-          .q_avoid        (q_avoid[a*QUEUES+:QUEUES]),
-          .q_moved        (q_moved[a*QUEUES+:QUEUES]),
-          .q_pin          (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
-          .mc_omset       (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
-          .mc_after       (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
-          .mc_turn        (turn),
-          .rank           (rank_reg),
-          .light          (light),
-          .best           (level_best),
-          .over           (level_over),
-          .no_move        (repair),
-          .cred1_uc       (cred1_uc),
-          .cred2_uc       (cred2_uc),
-          .cred1_mc       (cred1_mc),
-          .cred2_mc       (cred2_mc),
-          .empty_uc       (empty_uc),
-          .empty_mc       (empty_mc),
-          .pool_two       (pool_two),
-          .share_two      (share_two),
-          .claim_keep     (claim_keep[a*CENTERS+:CENTERS]),
-          .sum_open       (sum_open),
-          .urgent0        (urgent[a*CLASSES]),
-          .turn_kept      (turn_kept[a]),
-          .turn_ptr       (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
-          .turn_vld_reg   (turn_vld[a]),
-          .turn_idx_reg   (turn_idx[a*SLICE_W+:SLICE_W]),
-          .turn_two_reg   (turn_two[a]),
-          .pin_ptr        (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
-          .free_ptr       (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .pin_vld_reg    (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_idx_reg    (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
-          .pin_two_reg    (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_cred2_reg  (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_empty_reg  (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_pool2_reg  (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_share2_reg (pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
-          .pin_oms_reg    (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
-          .free_vld_reg   (free_vld[AC+:CLASSES]),
-          .free_idx_reg   (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .free_two_reg   (free_two[AC+:CLASSES]),
-          .free_req_reg   (free_req[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_least_reg (free_least[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_cred2_reg (free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_empty_reg (free_empty[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_pool2_reg (free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .clk           (clk),
+          .rst           (rst),
+          .load          (load_a),
+          .cm_enable     (en_in_reg),
+          .q_nonempty    (q_nonempty[a*QUEUES+:QUEUES]),
+          .q_two         (q_two[a*QUEUES+:QUEUES]),
+          .q_free        (q_free[a*QUEUES+:QUEUES]),
+          .q_held        (q_held[a*QUEUES+:QUEUES]),
+          .q_avoid       (q_avoid[a*QUEUES+:QUEUES]),
+          .q_pin         (q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS]),
+          .mc_omset      (mc_omset[a*CLASSES*MODULES+:CLASSES*MODULES]),
+          .mc_after      (mc_after[a*CLASSES*MODULES+:CLASSES*MODULES]),
+          .mc_turn       (turn),
+          .rank          (rank_reg),
+          .light         (light),
+          .cred1_uc      (cred1_uc),
+          .cred2_uc      (cred2_uc),
+          .cred1_mc      (cred1_mc),
+          .cred2_mc      (cred2_mc),
+          .empty_uc      (empty_uc),
+          .empty_mc      (empty_mc),
+          .pool_two      (pool_two),
+          .share_two     (share_two),
+          .claim_keep    (claim_keep[a*CENTERS+:CENTERS]),
+          .sum_open      (sum_open),
+          .urgent0       (urgent[a*CLASSES]),
+          .turn_kept     (turn_kept[a]),
+          .turn_ptr      (turn_ptr_reg[a*SLICE_W+:SLICE_W]),
+          .turn_vld_reg  (turn_vld[a]),
+          .turn_idx_reg  (turn_idx[a*SLICE_W+:SLICE_W]),
+          .turn_two_reg  (turn_two[a]),
+          .pin_ptr       (pin_ptr_reg[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
+          .free_ptr      (free_ptr_reg[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .pin_vld_reg   (pin_vld[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_idx_reg   (pin_idx[AC*CENTERS*SLICE_W+:CLASSES*CENTERS*SLICE_W]),
+          .pin_two_reg   (pin_two[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_cred2_reg (pin_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_empty_reg (pin_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_pool2_reg (pin_pool2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_share2_reg(pin_share2[AC*CENTERS+:CLASSES*CENTERS]),
+          .pin_oms_reg   (pin_oms[AC*CENTERS*MODULES+:CLASSES*CENTERS*MODULES]),
+          .free_vld_reg  (free_vld[AC+:CLASSES]),
+          .free_idx_reg  (free_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .free_two_reg  (free_two[AC+:CLASSES]),
+          .free_req_reg  (free_req[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_least_reg(free_least[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_cred2_reg(free_cred2[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_empty_reg(free_empty[AC*CENTERS+:CLASSES*CENTERS]),
+          .free_pool2_reg(free_pool2[AC*CENTERS+:CLASSES*CENTERS]),
           .free_share2_reg(free_share2[AC*CENTERS+:CLASSES*CENTERS]),
-          .free_oms_reg   (free_oms[AC*MODULES+:CLASSES*MODULES]),
-          .stall_vld_reg  (stall_vld[AC+:CLASSES]),
-          .stall_idx_reg  (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
-          .after_oms_reg  (after_oms[AC*MODULES+:CLASSES*MODULES]),
-          .after_room_reg (after_room[AC*CENTERS+:CLASSES*CENTERS]),
-          .move_vld_reg   (move_vld[AC+:CLASSES]),
-          .move_idx_reg   (move_idx[AC*SLICE_W+:CLASSES*SLICE_W])
+          .free_oms_reg  (free_oms[AC*MODULES+:CLASSES*MODULES]),
+          .stall_vld_reg (stall_vld[AC+:CLASSES]),
+          .stall_idx_reg (stall_idx[AC*SLICE_W+:CLASSES*SLICE_W]),
+          .after_oms_reg (after_oms[AC*MODULES+:CLASSES*MODULES]),
+          .after_room_reg(after_room[AC*CENTERS+:CLASSES*CENTERS])
       );
-    end
-  endgenerate
-
-  // Moves of pinned queues start in write cycles, because the hold rules use
-  // the read cycles. A hold of those rules is tracked as a move too, so that
-  // one whose queue cannot drain is given up.
-  flo_im_move #(
-      .MOD_PORTS(MOD_PORTS),
-      .CENTERS  (CENTERS),
-      .MODULES  (MODULES),
-      .CLASSES  (CLASSES)
-  ) u_move (
-      .clk          (clk),
-      .rst          (rst),
-      .load         (load_c),
-      .module_id    (module_id),
-      .cand_vld     (move_vld),
-      .cand_idx     (move_idx),
-      .q_held       (q_held),
-      .adopt_vld    (rule_hold_vld),
-      .adopt_idx    (rule_hold_idx),
-      .adopt_class  (rule_hold_class),
-      .hold_vld     (move_hold_vld),
-      .release_vld  (release_vld),
-      .release_queue(release_queue),
-      .hold_queue   (move_hold_queue),
-      .move_reg     (m_move)
-  );
-
-  generate
-    for (k = 0; k < MOD_PORTS; k = k + 1) begin : g_hold
-      assign hold_vld[k] = rule_hold_vld[k] || move_hold_vld[k];
-      assign hold_queue[k*QUEUE_W+:QUEUE_W] = rule_hold_vld[k] ?
-          rule_hold_queue[k*QUEUE_W+:QUEUE_W] : move_hold_queue[k*QUEUE_W+:QUEUE_W];
     end
   endgenerate
 
@@ -542,22 +471,6 @@ module flo_im_disp #(
       .idle_reg       (c_idle)
   );
 
-  // After a move is given up, the bank's credit rule waits, so the queue
-  // stays on its link once the flow that starved it has moved away.
-  reg [MOD_PORTS*QUIET_W-1:0] quiet_reg;
-  integer qb;
-  always @(posedge clk) begin
-    if (rst) begin
-      quiet_reg <= {MOD_PORTS * QUIET_W{1'b0}};
-    end else begin
-      for (qb = 0; qb < MOD_PORTS; qb = qb + 1) begin
-        if (release_vld[qb]) quiet_reg[qb*QUIET_W+:QUIET_W] <= QUIET_FULL;
-        else if (load_d && quiet_reg[qb*QUIET_W+:QUIET_W] != 0)
-          quiet_reg[qb*QUIET_W+:QUIET_W] <= quiet_reg[qb*QUIET_W+:QUIET_W] - 1'b1;
-      end
-    end
-  end
-
   // stage d: write the tables and drive the grants
   reg [MOD_PORTS*HOLD_W-1:0] watch_reg;
   reg [MOD_PORTS*HOLD_W-1:0] watch_next;
@@ -582,10 +495,8 @@ module flo_im_disp #(
     take_vld = {MOD_PORTS{1'b0}};
     take_queue = {MOD_PORTS * QUEUE_W{1'b0}};
     take_link = {MOD_PORTS * CM_W{1'b0}};
-    rule_hold_vld = {MOD_PORTS{1'b0}};
-    rule_hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
-    rule_hold_idx = {MOD_PORTS * SLICE_W{1'b0}};
-    rule_hold_class = {MOD_PORTS * CLASS_W{1'b0}};
+    hold_vld = {MOD_PORTS{1'b0}};
+    hold_queue = {MOD_PORTS * QUEUE_W{1'b0}};
     charge_vld = {CENTERS{1'b0}};
     charge_mc = {CENTERS{1'b0}};
     charge_class = {CENTERS * CLASS_W{1'b0}};
@@ -621,7 +532,7 @@ module flo_im_disp #(
 
       // hold a queue stuck without credit while another module has room
       watch = watch_reg[b*HOLD_W+:HOLD_W];
-      cond  = c_stall[b] && quiet_reg[b*QUIET_W+:QUIET_W] == 0;
+      cond  = c_stall[b];
       if (load_d) begin
         // counts up two per stalled slot and down one per other slot, because
         // returning credit keeps the stall flickering
@@ -629,10 +540,8 @@ module flo_im_disp #(
           if (watch != 0) watch_next[b*HOLD_W+:HOLD_W] = watch - 1'b1;
         end else if (watch >= HOLD_FIRE) begin
           watch_next[b*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
-          rule_hold_vld[b] = 1'b1;
-          rule_hold_idx[b*SLICE_W+:SLICE_W] = c_stall_idx[b*SLICE_W+:SLICE_W];
-          rule_hold_class[b*CLASS_W+:CLASS_W] = c_stall_class[b*CLASS_W+:CLASS_W];
-          rule_hold_queue[b*QUEUE_W+:QUEUE_W] =
+          hold_vld[b] = 1'b1;
+          hold_queue[b*QUEUE_W+:QUEUE_W] =
               queue_index(c_stall_idx[b*SLICE_W+:SLICE_W], c_stall_class[b*CLASS_W+:CLASS_W]);
         end else begin
           watch_next[b*HOLD_W+:HOLD_W] = watch + HOLD_STEP;
@@ -685,11 +594,9 @@ module flo_im_disp #(
           if (watch != 0) share_watch_next[s*HOLD_W+:HOLD_W] = watch - 1'b1;
         end else if (watch >= HOLD_FIRE) begin
           share_watch_next[s*HOLD_W+:HOLD_W] = {HOLD_W{1'b0}};
-          if (!rule_hold_vld[loser]) begin
-            rule_hold_vld[loser] = 1'b1;
-            rule_hold_idx[loser*SLICE_W+:SLICE_W] = c_share_idx[s*SLICE_W+:SLICE_W];
-            rule_hold_class[loser*CLASS_W+:CLASS_W] = c_share_class[s*CLASS_W+:CLASS_W];
-            rule_hold_queue[loser*QUEUE_W+:QUEUE_W] =
+          if (!hold_vld[loser]) begin
+            hold_vld[loser] = 1'b1;
+            hold_queue[loser*QUEUE_W+:QUEUE_W] =
                 queue_index(c_share_idx[s*SLICE_W+:SLICE_W], c_share_class[s*CLASS_W+:CLASS_W]);
           end
         end else begin

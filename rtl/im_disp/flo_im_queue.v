@@ -14,9 +14,6 @@ module flo_im_queue #(
     input  wire [      MOD_PORTS*((CENTERS > 1) ? $clog2(CENTERS) : 1)-1:0] take_link,
     input  wire [                                            MOD_PORTS-1:0] hold_vld,
     input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] hold_queue,
-    input  wire [                                            MOD_PORTS-1:0] hold_moved,
-    input  wire [                                            MOD_PORTS-1:0] release_vld,
-    input  wire [  MOD_PORTS*$clog2(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] release_queue,
     input  wire [                                      CENTERS*MODULES-1:0] ret_vld,
     input  wire [                                   CENTERS*MODULES*12-1:0] ret_payload,
     input  wire [                                              CENTERS-1:0] resync,
@@ -26,7 +23,6 @@ module flo_im_queue #(
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_free,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_held,
     output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_avoid,
-    output wire [        MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)-1:0] q_moved,
     output wire [MOD_PORTS*(MOD_PORTS*MODULES*CLASSES+CLASSES)*CENTERS-1:0] q_pin,
     output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_omset,
     output wire [                            MOD_PORTS*CLASSES*MODULES-1:0] mc_after,
@@ -110,7 +106,6 @@ module flo_im_queue #(
       wire [QUEUE_W-1:0] eq = enq_queue[a*QUEUE_W+:QUEUE_W];
       wire [QUEUE_W-1:0] tq = take_queue[a*QUEUE_W+:QUEUE_W];
       wire [QUEUE_W-1:0] hq = hold_queue[a*QUEUE_W+:QUEUE_W];
-      wire [QUEUE_W-1:0] rq = release_queue[a*QUEUE_W+:QUEUE_W];
       wire [CM_W-1:0] tl = take_link[a*CM_W+:CM_W];
       wire [INFLIGHT_W-1:0] copies;
 
@@ -147,7 +142,7 @@ module flo_im_queue #(
           if (push) set_reg[wr_ptr_reg] <= enq_omset[a*MODULES+:MODULES];
         end
 
-        assign heads[p*MODULES+:MODULES] = set_reg[rd_ptr_reg];
+        assign heads[p*MODULES+:MODULES]   = set_reg[rd_ptr_reg];
         assign seconds[p*MODULES+:MODULES] = set_reg[after_ptr_reg];
         assign take_heads[p*MODULES+:MODULES] = (tq == MC_QUEUE) ? heads[p*MODULES+:MODULES] : {MODULES{1'b0}};
       end
@@ -165,7 +160,6 @@ module flo_im_queue #(
       wire [QUEUES-1:0] free;
       wire [QUEUES-1:0] held;
       wire [QUEUES-1:0] avoid;
-      wire [QUEUES-1:0] moved;
       wire [QUEUES*CENTERS-1:0] pin;
 
       for (q = 0; q < QUEUES; q = q + 1) begin : g_queue
@@ -180,13 +174,11 @@ module flo_im_queue #(
         reg [CM_W-1:0] pin_reg;
         reg held_reg;
         reg avoid_reg;
-        reg moved_reg;
         wire [INFLIGHT_W-1:0] returned;
         wire enq = enq_vld[a] && eq == q;
         wire take = take_vld[a] && tq == q;
         wire spared;
         wire hold = hold_vld[a] && hq == q && !spared;
-        wire unhold = release_vld[a] && rq == q;
 
         if (MC) begin : g_mc_ret
           assign returned = mc_ret[(a*CLASSES+CLS)*INFLIGHT_W+:INFLIGHT_W];
@@ -215,7 +207,6 @@ module flo_im_queue #(
             pin_reg <= {CM_W{1'b0}};
             held_reg <= 1'b0;
             avoid_reg <= 1'b0;
-            moved_reg <= 1'b0;
           end else begin
             count_reg <= count_next;
             // Resynchronization of the pinned module. A free queue keeps its old
@@ -223,13 +214,11 @@ module flo_im_queue #(
             if (resync[pin_reg] && inflight_reg != 0) inflight_reg <= {INFLIGHT_W{1'b0}};
             else inflight_reg <= inflight_next;
             if (take) pin_reg <= tl;
-            held_reg <= (held_reg || hold) && !unhold && inflight_next != 0 && !resync[pin_reg]
-                && !spared;
+            held_reg <= (held_reg || hold) && inflight_next != 0 && !resync[pin_reg] && !spared;
             // a grant read ahead before the hold may still use the old
-            // module, so only a move or a release clears the mark
-            if ((take && tl != pin_reg) || unhold) avoid_reg <= 1'b0;
+            // module, so only a move clears the mark
+            if (take && tl != pin_reg) avoid_reg <= 1'b0;
             else if (hold) avoid_reg <= 1'b1;
-            if (hold) moved_reg <= hold_moved[a];
           end
         end
 
@@ -238,7 +227,6 @@ module flo_im_queue #(
         assign free[q] = inflight_reg == 0;
         assign held[q] = held_reg;
         assign avoid[q] = avoid_reg;
-        assign moved[q] = moved_reg;
         for (j = 0; j < CENTERS; j = j + 1) begin : g_pin
           assign pin[q*CENTERS+j] = pin_reg == j;
         end
@@ -250,7 +238,6 @@ module flo_im_queue #(
       assign q_free[a*QUEUES+:QUEUES] = free;
       assign q_held[a*QUEUES+:QUEUES] = held;
       assign q_avoid[a*QUEUES+:QUEUES] = avoid;
-      assign q_moved[a*QUEUES+:QUEUES] = moved;
       assign q_pin[a*QUEUES*CENTERS+:QUEUES*CENTERS] = pin;
     end
   endgenerate
