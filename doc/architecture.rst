@@ -298,7 +298,8 @@ line-rate flows from different IMs could share one CM's link to an OM for
 good. Each CM therefore reports to every IM, per output module and class, a
 level of the cells that wait in its banks only for its link (the interface
 specification, Link backlog levels, gives the rule and its timing). The
-dispatcher uses the levels to place free queues and to move pinned ones.
+levels are meant for placing free queues and moving pinned ones. The present
+dispatcher receives them but does not act on them yet.
 
 ``flo_cm_level`` takes one output module per cycle. It selects that module's
 waiting counts, which the banks already keep per location, masks the
@@ -308,13 +309,13 @@ class first, then across the banks and down from class 0. With every sum
 capped at one loop the adders are four bits wide and still compare exactly
 against both thresholds. An exact sum of every output module in every cycle
 would take r copies of the adder tree. The rotation instead makes a level up
-to r cycles older, which is short against a move, because a move waits for a
-capped location to drain.
+to r cycles older, which is short against a move of a queue, because a move
+waits for a capped location to drain.
 
 The level falls back from ``LEVEL_HIGH`` only below half a loop. Two flows
 that share a link leave it for a slot or two between grants, and a level that
-followed every dip would restart the dispatcher's move count, which runs
-only while the condition holds. ``flo_level_net`` carries the coded lane of
+followed every dip would restart a move count that runs only while the
+condition holds. ``flo_level_net`` carries the coded lane of
 every CM to every IM in ``LEVEL_LAT`` cycles, with one shared register stage
 and one copy per IM.
 

@@ -782,7 +782,11 @@ correction exact per resource with a class-0 urgent count per bank, hold the
 summed CM cap within a slot, and repair each OM location of a CM on its own
 after a lost return. The H rows were found on the rules before design, and the
 J rows on the manuals during design. A J row whose fix reads Open is not in
-the manuals.
+the manuals. Placement by level and moves of pinned queues (H1 to H3 and J8
+to J14) were built and taken back, because together with the class-0
+correction and the summed cap they lowered uniform throughput at C(2,2,2) on
+the worst of four seeds, so those fixes are not in the design and their tests
+stay listed known issues.
 
 .. list-table::
    :header-rows: 1

@@ -918,15 +918,17 @@ a register every cycle, and ``flo_level_net`` delivers it to every input
 module ``LEVEL_LAT`` (2) cycles later, with no request. A single-bit error is
 corrected. A lane with an uncorrectable error reads as ``LEVEL_MAX`` for
 every (o, p) in that cycle and is neither counted nor blamed on j. Levels
-are advisory: they change where a free queue is placed and when a pinned
-queue moves, never a credit count, a pin or the order of a queue. The
+are advisory: they may change where a free queue is placed and when a
+pinned queue moves, never a credit count, a pin or the order of a queue. The
 testbench can flip bits of a lane at ``im_level_lane`` of ``flo_top`` (IM b,
 entry j, index ``b*CENTERS + j``, ``LANE_LEVEL_W`` bits per entry).
 
 The dispatcher of each input module takes the lanes of every center module
-on ``s_level_lane`` (entry j) and pulses ``m_move`` for one cycle when one of
-its pinned queues starts a move. ``MOVE_COUNT`` (Registers) counts the
-pulses.
+on ``s_level_lane`` (entry j) and has an output ``m_move``, a one-cycle pulse
+for each pinned queue that starts a move, which ``MOVE_COUNT`` (Registers)
+counts. The present dispatcher does not act on the levels. It places free
+queues by its own load and moves no queue, so ``m_move`` stays 0 and
+``MOVE_COUNT`` reads 0.
 
 Ingress to IM buffer
 ~~~~~~~~~~~~~~~~~~~~

@@ -34,19 +34,27 @@ Buffered Center Stage for Multi-Class Traffic" (Sections 3.1 and 3.2).
 - Reserved cell per location and a pool capped per class and per location in
   every stage, so class 0 and unpaused flows keep their credit loops.
 - Dispatch without request and grant: a pipelined two-pass wavefront (class 0
-  first) with a pin table and exact per-location credit counters.
+  first) with a pin table and exact per-location credit counters. The
+  correction for grants still in the pipeline is exact per resource for
+  class 0, a class-0 turn and urgent count per bank bound a class-0 queue's
+  wait, and a grant budget per location keeps the summed CM location cap
+  exact within a slot.
 - Class 0 at strict priority in every stage, DWRR among the other classes at
   the egress, per-(port, class) pause.
 - (72,64) SECDED on every data word, on the control words beside each
   cell and on every credit return and drop notice. Poisoned cells are dropped
   at the egress with their credits intact, a cell whose control words are
   uncorrectable is dropped with its charges reversed exactly, a lost return
-  is repaired at the end of a fence, and every single and double error
+  is repaired location by location in the center module before the fence
+  clears the input modules' counts, and every single and double error
   report in the cells is counted.
 - Center-module fence, automatic fence of a center module blamed for a lost
   return or a counter out of range (`CTRL.AUTO_FENCE`), port flush, multicast group
   table with hitless commit, per-(port, class) counters and latency
   histograms, APB4 registers and a C register header (`sw/flo_regs.h`).
+- Every center module reports a level of its link backlog toward each output
+  module and class to every input module on a coded lane. The dispatcher does
+  not act on the levels yet (Known issues).
 
 The design manual is `doc/architecture.rst`, the interface specification
 `doc/interface.rst`, the review findings with their tests
@@ -217,14 +225,15 @@ minutes (`dv/tests/README.rst`).
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.8% of lines (422 of 445), 94.2% of branches (718 of 762), 32 of 32 cover points, 1,412 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
 | formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
-| dispatcher class-0 bound, URGENT_SLOTS + 3 eligible slots, C(2,2,2), URGENT_SLOTS at 1 | fails on the shipped RTL (known issues, design review F7): a free class-0 queue is granted from its fifth eligible slot in an 18-cycle trace (31 s), a pinned one in a 20-cycle trace (49 s); with four more slots allowed, 26 and 28 cycles | | `make formal` (`im_disp_free`, `im_disp_pinned`, `doc/formal.rst`) |
+| dispatcher class-0 bound of the interface specification, one other class-0 queue in the bank, C(2,2,2), URGENT_SLOTS at 1 | pinned queue: pass to 32 cycles, 55 s; any queue: steps 0 to 30 proved, step 31 undecided at a 1,800 s limit, stopped at 600 s in `make formal` (known issue) | | `make formal` (`im_disp_pinned`, `im_disp_free`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
 | fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
 | order from source to destination on `flo_top`, C(2,2,2), two classes, a watched pair of cells | out of reach (known issue): assertions hold through step 12 of the 63 cycles a cell's transit and two credit loops need, step 13 undecided at the 1,200 s limit, so the bound checks no cell that crosses the fabric; the twin `flo_order_inv` checks order per flow in every top-level test | 63 cycles | `make formal-deep` (`top_order`) |
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
 | one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
-| dispatcher read-ahead pipeline as built, two classes and the class-0 retry | the class-0 bound fails after 248,565 states, 48 s, 35 MB, reproduced by `im_disp.model` (listed in `dv/murphi/known_issues.txt`); without the bound, no error in 968,925 states, 1,090 s on a shared core (about 570 s of processor time), 79 MB | | `make model` (`disp_pipeline.m`) |
+| repair of a lost return location by location, one center module, one OM port with two classes, up to three faults, drop notices and a paused location | no error, 1,356,460 states, 29 s, 65 MB | | `make model` (`repair.m`) |
+| dispatcher read-ahead pipeline as built, with the class-0 turn, the per-bank urgent count and the exact class-0 correction, cut down (doc/formal.rst) | the class-0 bound holds, 767,081 states, 186 s, 65 MB | | `make model` (`disp_pipeline.m`) |
 
 ### Synthesis
 
@@ -469,23 +478,20 @@ reordering of cells or a hang.
 | Most C(8,8,8) acceptance lines have not run on the RTL of 1052be4 | On 1052be4, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), 0.9547 at C(4,4,4) (seed 14), and at 0.9560 and 0.9773 at C(4,5,4) and C(4,8,4) on the worst of four seeds, each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
-| The class-0 bound of a free queue can be broken | The dispatcher pipeline model finds a free class-0 queue with a cell and credit ungranted for more than `URGENT_SLOTS` + 3 eligible slots: dropped offers neither count toward the urgent rule nor keep the wait count of the class (F7 of `doc/design_review.rst`). The unit line `im_disp.model` reproduces both cases at m = 4: a cell that arrived at cycle 64 was granted at cycle 811, and another still waited at cycle 350, against 148. A fix met both cases and left `uniform.c222` unchanged, but its review found that two free class-0 queues of a bank offered in turn are still starved and lose half the bulk grants of their links, so it was not merged. A second fix counted every dropped offer with credit, kept the count on a free grant while another free class-0 queue was eligible, kept the free pointer on the queue about to turn urgent and reused its claimed link in the next slot with no bulk cell of the bank on it. It met the two cases and a third with two such queues (137, 131 and 141 cycles, bulk grants 145 of 148 on both links) and left `uniform.c222` unchanged, but its review found the count rising on every such grant, so that with every bank of an IM sending class 0 at one cell per slot on two CMs one bank was granted 31 cells in 1,660 cycles against 341 before, and the model still breaks the bound at a pinned class-0 queue, a case that existed before either fix. It was not merged either. The top-level class-0 lines pass (`class0_free_queue` and `class0_latency.short` at 33 cycles, limit 96). |
+| The dispatcher's class-0 bound is proved for a pinned queue only | The interface specification bounds a class-0 queue's wait at (k + 1)(`URGENT_SLOTS` + 4) + k eligible slots, k being the other class-0 queues of its input with cells. `im_disp_pinned` proves it to 32 cycles at C(2,2,2). For any queue (`im_disp_free`) the solver proved steps 0 to 30 and was undecided in step 31, the first in which the bound can be broken, at a 1,800 s limit, and `make formal` stops it at 600 s. Neither proof has the summed CM cap. Class-0 multicast keeps the two-cell correction, so a class-0 multicast cell beside bulk grants to its output modules on every link is bounded only by the urgent claim, about 136 cycles at the default `URGENT_SLOTS`, above the 96-cycle target, and no test covers that case (J15 of `doc/design_review.rst`). The unit line `im_disp.model` and the top-level class-0 lines pass. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
-| The summed CM location cap can be passed within a slot | Queues of one location pinned to different CMs can all be granted in one slot and take the location up to n - 1 pool cells past `CM_LOC_CAP` (E4 of `doc/design_review.rst`). An offer of each location to one bank per slot near its cap held the cap, but lowered `uniform.c222` over steady windows to a worst seed of 0.9812 against 0.9894, so it was taken back. A grant budget per location and slot also held it, but gave 0.9898, 0.9933, 0.9905 and 0.9926 on seeds 60, 1, 2 and 3 against 0.9930, 0.9894, 0.9949 and 0.9935, seeds 60 and 2 falling by more than the standard deviation over the seeds (0.0023), and was taken back too. Its tests, `im_disp.location` and `pause_parked.together` (which keeps its flow at 0.000% change and fails by the assertions), are listed. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | Parked cells of a location can spread over every CM | The dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). One CM per location and the CM multicast pool part were withdrawn from the architecture after the two builds below. A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share were withdrawn | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170% (by the count of the time), but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing fails the line-rate phase at the end of the ECC, containment, lost-return and fence tests on new seeds: a seed sweep of 648 runs at C(2,2,2), C(3,3,2), C(2,3,2), C(2,4,2) and C(4,4,4) failed 31 of them this way, with center modules to spare as well after a fence, a repair or a dropped cell (`fence_first_cycle.c232`, a class-2 flow with no cell in 600 cycles, and `ecc_double.c242` at m = 2n, two flows at 0.500). Every cell of those runs was delivered once and in order by the end of the test (`dv/tests/README.rst`, Seed sweep). A build that also counted a backlogged pinned queue as stalled when its module lacked room for two cells while another had room made the hold fire, but the input modules then moved in step between the same two modules: three flows fell to 0.31 of line rate and `uniform` to 0.983, so it was not kept. Re-placement after a hold would have to spread the input modules apart. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
-| A lost OM-to-CM return can stall its own repair | The lost return leaves the CM's count of that OM location one too high. If the location can take no pool cell (`OM_LOC_CAP` 0, or its class pool part held by paused pairs), its cells stay in the CM, and the repair, which first waits for the CM to be empty, waits as long. With `OM_LOC_CAP` 0 it never completes. Found by an extension of the protocol model with drops and lost returns at one cell per OM location. That extension gives no verdict within five minutes with a pool cell per location, so it is not part of `make model`, and the case is not simulated. Clearing the CM's OM counts before the IMs' counts, with its picks stopped, would avoid it. |
-| The protocol model leaves out drops, lost returns and the repair | `protocol.m` models the fault-free messages only. Its extension with drop notices, lost returns and the repair explored 9.6 million states without an error at two center modules, one fault and two software actions, and gave no verdict in ten minutes on two threads. |
 | `flo_im_disp` misses 384 MHz at m = 16 | At m = 16 the dispatcher misses by 174 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), where it had missed by 921 ps. At m = 8 it meets the clock with 16 ps to spare and at m = 12 with 9 ps, where it had missed by 252 ps. The granted queue is now chosen one-hot from candidates computed beside the matching from the registers of stage b, and the `resync` request is registered before it clears the credit counts, which took the matching and the `resync` path (609 ps short at m = 16) off the worst paths. The worst path at m = 16 runs from the registered CM caps through the least loaded link of the free pick to a free-queue register of the candidate stage, as at m = 8. A matching of one chain of first-free picks per pass met the clock at m = 16 in a synthesis of `flo_im_match` alone, but delivered 0.9890 of offered on `uniform.c222` (seed 60) against 0.9930, and was not kept. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
 | Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1052be4 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
-| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. Before it was killed it gave three VARHIDDEN warnings that the unit lints do not give: the input `cls` of the function `class_plus` in `flo_im_credit.v`, and the return value of `count_ones` in `flo_im_credit.v` and `flo_im_queue.v`. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
+| Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. The three declarations that it reported as hiding outer names before it was killed have been renamed. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
-| Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound broken | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound of URGENT_SLOTS + 3 eligible slots fails for free and pinned queues (`im_disp_free`, `im_disp_pinned`, known issues), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
+| Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound undecided for a free queue | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts, which the repair model (`repair.m`) and the CM scheduler's proof cover. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound is proved for a pinned queue to 32 cycles and is undecided for any queue (`im_disp_free`, a known issue, see above), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
 | No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
