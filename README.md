@@ -239,25 +239,27 @@ minutes (`dv/tests/README.rst`).
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size. Slack is the synthesis estimate of
-the layout. Area includes the RAM macros. Every row is of the RTL of 1052be4
-except flo_cm and flo_om, which were synthesized before the containment of
-control errors and before their module numbers became input ports.
+the layout. Area includes the RAM macros. The rows of flo_im_disp, flo_cm,
+flo_om, flo_fence and flo_regs are of the RTL of commit a2a8ecc, with the
+exact class-0 correction, the grant budget per location, the link backlog
+levels and the per-location repair. The other rows are of the RTL of
+1052be4, whose units they match.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
 | flo_ingress | 186 | 74,512 | 16,609 | 128 | 40,573 | `make synth` |
 | flo_im_buf | 25 | 529,338 | 78,427 | 288 | 502,143 | `make synth` |
-| flo_im_disp | 16 | 1,015,118 | 81,260 | 0 | 115,791 | `make synth SYN_TOP=flo_im_disp` |
-| flo_im_disp at m = 12 | 9 | 1,351,281 | 93,593 | 0 | 153,303 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` |
-| flo_im_disp at m = 16 | -174 | 1,674,100 | 104,181 | 0 | 189,020 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
-| flo_cm | 69 | 944,763 | 190,374 | 320 | 1,009,776 | `make synth` |
-| flo_om | 17 | 308,536 | 55,116 | 320 | 528,347 | `make synth` |
+| flo_im_disp | 49 | 1,248,993 | 84,780 | 0 | 140,964 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=8` |
+| flo_im_disp at m = 12 | 13 | 1,651,015 | 98,041 | 0 | 185,146 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` |
+| flo_im_disp at m = 16 | -350 | 2,013,454 | 108,981 | 0 | 224,342 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
+| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
 | flo_credit | 1,615 | 22,143 | 7,680 | 0 | 3,176 | `make synth SYN_TOP=flo_credit` |
-| flo_fence | 449 | 691 | 112 | 0 | 83 | `make synth SYN_TOP=flo_fence` |
+| flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
 | flo_stats | 2 | 618,450 | 72,800 | 0 | 84,478 | `make synth SYN_TOP=flo_stats` |
 | flo_stats at C(4,4,4) | 63 | 109,836 | 19,312 | 0 | 15,344 | `make synth SYN_TOP=flo_stats SYN_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4"` |
-| flo_regs | 3 | 2,534 | 579 | 0 | 349 | `make synth SYN_TOP=flo_regs` |
+| flo_regs | 2 | 2,687 | 619 | 0 | 372 | `make synth SYN_TOP=flo_regs` |
 | flo_top at C(2,2,2), two classes, flat | 3 | 334,023 | 63,799 | 168 | 249,956 | `make gate-test` |
 
 flo_stats alone at default size meets the clock with 2 ps to spare on the
@@ -310,8 +312,8 @@ with the dispatcher, flo_cm, flo_om and flo_egress still to come:
 | flo_ingress | 8 | 150 | 75,078 | 16,561 | 128 | 40,631 |
 | flo_im_buf | 8 | 3 | 531,060 | 78,395 | 288 | 502,190 |
 | flo_im_disp | 8 | -30 | 915,078 | 79,771 | 0 | 104,909 |
-| flo_cm | 8 | 69 | 944,763 | 190,374 | 320 | 1,009,776 |
-| flo_om | 8 | 17 | 308,536 | 55,116 | 320 | 528,347 |
+| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_egress | 8 | 41 | 85,632 | 25,601 | 0 | 13,313 |
 | top level, units as models | 1 | 5 | 635,234 | 75,875 | 0 | 17,678,166 |
 | whole design | | -30 | 23,516,362 | 3,642,419 | 8,448 | 17,678,166 |
@@ -326,8 +328,8 @@ At C(2,2,2) with two classes it met the clock, with 0.44 GB at most:
 | flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
 | flo_im_buf | 2 | 234 | 45,495 | 7,774 | 12 | 39,469 |
 | flo_im_disp | 2 | 566 | 9,353 | 1,487 | 0 | 1,175 |
-| flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
-| flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
+| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
 | top level, units as models | 1 | 9 | 18,997 | 3,664 | 0 | 2,593 |
 | whole design | | 4 | 339,663 | 64,966 | 168 | 250,480 |
@@ -341,8 +343,8 @@ At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
 | flo_ingress | 4 | 309 | 38,399 | 8,678 | 64 | 20,416 |
 | flo_im_buf | 4 | 61 | 116,490 | 19,579 | 24 | 82,641 |
 | flo_im_disp | 4 | 45 | 53,108 | 6,751 | 0 | 6,477 |
-| flo_cm | 4 | 13 | 109,334 | 16,697 | 80 | 136,199 |
-| flo_om | 4 | 35 | 77,741 | 13,452 | 80 | 132,289 |
+| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_egress | 4 | 1 | 41,098 | 12,649 | 0 | 6,413 |
 | top level, units as models | 1 | 3 | 65,058 | 11,356 | 0 | 8,923 |
 | whole design | | 1 | 1,809,714 | 322,580 | 992 | 1,546,662 |
@@ -393,13 +395,13 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_ingress | 1052be4 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | 1052be4 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
 | flo_im_disp | 1052be4 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | 1052be4 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
-| flo_om | 1052be4 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
+| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_egress | 1052be4 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | 1052be4 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | 1052be4 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
 | flo_stats | 1052be4 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | 1052be4 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
+| flo_regs | 2 | 2,687 | 619 | 0 | 372 | `make synth SYN_TOP=flo_regs` |
 
 The RTL column names the commit whose RTL was laid out.
 flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
@@ -439,7 +441,7 @@ clock, not from short paths:
 
 | Unit | Latency WC (ps) | Latency BC (ps) | Hold WC / BC, port clock 180 ps | Hold WC / BC, port clock on the unit's tree |
 |---|---|---|---|---|
-| flo_om | 392 to 712 | 230 to 421 | -439.4 / -176.8 | not measured |
+| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
 | flo_im_buf | 453 to 836 | 281 to 518 | -577.1 / -282.3 | -20.2 / 7.9 |
 
 Both sets of hold figures are of the same placed design with its tree and
@@ -483,9 +485,9 @@ reordering of cells or a hang.
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | Parked cells of a location can spread over every CM | The dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). One CM per location and the CM multicast pool part were withdrawn from the architecture after the two builds below. A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share were withdrawn | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170% (by the count of the time), but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
-| Flows of several input modules share a center module's link to one output module | Every input module places its queues by its own load in each center module, so two input modules can pin line-rate flows to two ports of one output module on the same center module. The flows then share that module's link to the output module and run at 0.500 of line rate each (`om_fan_in` at C(4,4,4)), and the hold rule does not move either, because each lacks credit for only part of every loop. Beside a class-0 flow a class-1 flow delivered nothing in 1,000 cycles (`om_fan_in.c222`). The same sharing fails the line-rate phase at the end of the ECC, containment, lost-return and fence tests on new seeds: a seed sweep of 648 runs at C(2,2,2), C(3,3,2), C(2,3,2), C(2,4,2) and C(4,4,4) failed 31 of them this way, with center modules to spare as well after a fence, a repair or a dropped cell (`fence_first_cycle.c232`, a class-2 flow with no cell in 600 cycles, and `ecc_double.c242` at m = 2n, two flows at 0.500). Every cell of those runs was delivered once and in order by the end of the test (`dv/tests/README.rst`, Seed sweep). A build that also counted a backlogged pinned queue as stalled when its module lacked room for two cells while another had room made the hold fire, but the input modules then moved in step between the same two modules: three flows fell to 0.31 of line rate and `uniform` to 0.983, so it was not kept. Re-placement after a hold would have to spread the input modules apart. |
+| The dispatcher does not act on the link backlog levels, so flows of several input modules can share a center module's link to one output module | Every center module reports its levels and every input module receives them, but the dispatcher places a free queue by its own input module's load and never moves a pinned queue, so `MOVE_COUNT` reads 0. Two input modules can then pin line-rate flows to two ports of one output module on the same center module, and the flows share that link for good: 0.500 of line rate each in `om_fan_in` at C(4,4,4), a class-1 flow with no cell delivered beside a class-0 flow in `om_fan_in.c222`, and the line-rate phase after the events of `ecc_double.c242` and `fence_first_cycle.c232`. A permutation at m = n meets this at most output modules (`permutation.shift` and `permutation.random` at C(4,4,4), PERM_FIGURES), while at C(4,8,4) every flow keeps 0.99. Two builds of placement by level and moves of pinned queues (the architecture's center-module choice from depth feedback) ran `om_fan_in`, `om_fan_in.c222` and `ecc_double.c242` at line rate, but left `permutation.shift` and `permutation.random` at C(4,4,4) at 0.8791 and 0.6178 of offered, because a moved queue lands on a link that another bank of its own input module uses (J8 of `doc/design_review.rst`), and together with the exact class-0 correction and the summed cap they lowered `uniform.c222` on seed 3 to 0.9873, below the 0.9894 worst of four seeds before, so they were taken back (the moves are in the history of main, commit 5cafb3a). |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
-| `flo_im_disp` misses 384 MHz at m = 16 | At m = 16 the dispatcher misses by 174 ps (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), where it had missed by 921 ps. At m = 8 it meets the clock with 16 ps to spare and at m = 12 with 9 ps, where it had missed by 252 ps. The granted queue is now chosen one-hot from candidates computed beside the matching from the registers of stage b, and the `resync` request is registered before it clears the credit counts, which took the matching and the `resync` path (609 ps short at m = 16) off the worst paths. The worst path at m = 16 runs from the registered CM caps through the least loaded link of the free pick to a free-queue register of the candidate stage, as at m = 8. A matching of one chain of first-free picks per pass met the clock at m = 16 in a synthesis of `flo_im_match` alone, but delivered 0.9890 of offered on `uniform.c222` (seed 60) against 0.9930, and was not kept. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
+| `flo_im_disp` misses 384 MHz at m = 16 | On the RTL of commit a2a8ecc the dispatcher misses by 350 ps at m = 16 (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), on a path from the slot phase register to a queue's hold register, where it missed by 174 ps on 1052be4 and by 159 ps with the exact class-0 correction alone. It meets the clock with 49 ps to spare at m = 8 and 13 ps at m = 12. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
 | Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1052be4 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. The three declarations that it reported as hiding outer names before it was killed have been renamed. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
