@@ -105,18 +105,21 @@ parentheses ran that line of its list.
 
 ### Acceptance at the default size, C(8,8,8) with four classes
 
-The RTL column gives the commit whose RTL each figure was measured on. Commit
-1052be4 is the former release candidate. Rows of older RTL have not been run
+The RTL column gives the commit whose RTL each figure was measured on. The
+RTL of main is that of commit a2a8ecc, and commit 1052be4 is the former
+release candidate. Rows of older RTL have not been run
 again for lack of machine time (listed below).
 
 | Use case and test | Result | Target | RTL | Measured by |
 |---|---|---|---|---|
 | 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 1052be4 | `make test` (`zero_load_latency.c888`) |
-| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 54 cycles over 638,224 class-0 cells | at most 96 | before the IM park cap (a) | `make test-long` (`class0_latency`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 57 cycles over 638,225 class-0 cells (1,457 s, 13.0 GB) | at most 96 | 24cf8a1 (f) | `make test-long` (`class0_latency`) |
 | 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c) | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | before the registered CM caps (b) | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 1052be4 | `make test-long` (`hot_spot.c888`) |
+| 3. permutation, every input one flow at 0.95 to its own output, a shift by one output module, four classes | throughput 0.8512, slowest flow 0.0000 (port 15 to port 15, class 3), steady window, listed below | every flow 0.99 | a2a8ecc | `make test-long` (`permutation.shift.c888`) |
+| 2. a line-rate flow beside one paused location fed from every input of its input module, granted on every center module in one slot | 0.850% change of rate, summed pool of the location within `CM_LOC_CAP` in every cycle | below 1% | a2a8ecc | `make test-long` (`pause_parked.together.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1052be4 | `make test-long` (`multicast_member_pause`) |
@@ -140,7 +143,7 @@ banks, every double-error count and poisoned drop as expected (7 of 7), then
 `pool_cap_pause.long` and `reset_traffic.c888` have not run at full size. The C(2,2,2) lines of every corner case run in `make test` and
 pass (`dv/tests/README.rst`, Corner cases).
 
-(a) The RTL before the IM park cap, the summed CM cap and the registered CM
+(f) The RTL with the exact class-0 correction and the class-0 turn per bank, before the grant budget per location of commit a2a8ecc. (a) The RTL before the IM park cap, the summed CM cap and the registered CM
 caps of the dispatcher. (b) The RTL before the dispatcher's registered CM
 caps, its spread rule and its class-0 retry, measured with the window of the
 time, before the steady-state method. (c) The gate is the change of each
