@@ -54,7 +54,7 @@ Unit               Instances                  Job
                                               the egress, returns to the CMs
 ``flo_egress``     r, one per output module   class 0 strict, DWRR among the rest, pause, flush,
                                               AXI4-Stream output
-``flo_credit``     2                          fixed-latency return networks, CM to IM and OM to CM
+``flo_credit``     4                          fixed-latency return and drop-notice networks, CM to IM and OM to CM
 ``flo_level_net``  1                          fixed-latency broadcast of the link backlog levels, CM to IM
 ``flo_regs``       1                          APB4 registers, interrupts, group table shadow
 ``flo_stats``      1                          per-(port, class) counters, latency histograms

@@ -181,7 +181,10 @@ def run(test, build):
 
 
 def run_alone(test, build):
+    # unit and top-level lists share names (regs), so unit lines get a folder of their own
     folder = os.path.join(build, test["name"])
+    if not test["model"]:
+        folder = os.path.join(build, "unit", test["name"])
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "sim.log")
     words = command(test, build)

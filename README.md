@@ -120,6 +120,7 @@ again for lack of machine time (listed below).
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 1052be4 | `make test-long` (`hot_spot.c888`) |
 | 3. permutation, every input one flow at 0.95 to its own output, a shift by one output module, four classes | throughput 0.8512, slowest flow 0.0000 (port 15 to port 15, class 3), steady window, listed below | every flow 0.99 | a2a8ecc | `make test-long` (`permutation.shift.c888`) |
 | 2. a line-rate flow beside one paused location fed from every input of its input module, granted on every center module in one slot | 0.850% change of rate, summed pool of the location within `CM_LOC_CAP` in every cycle | below 1% | a2a8ecc | `make test-long` (`pause_parked.together.c888`) |
+| 2. the same row case with the eight queues of the paused location pinned on eight center modules and granted in one slot, a line-rate flow of the same input module, output module and class beside it | the flow at 1.0000 of line rate, the location's summed pool at most 9 cells against `CM_LOC_CAP` 9, eight queues entering in one slot | flow 0.99, cap never passed | a2a8ecc | `make test-long` (`summed_cap_row.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
 | 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1052be4 | `make test-long` (`multicast_member_pause`) |
@@ -185,7 +186,7 @@ minutes (`dv/tests/README.rst`).
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
 | zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and 24 to 25 over 29 cells at C(8,16,4) on 1052be4 (61 s, 6.0 GiB) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
-| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 33 cycles (407 before the kept class-0 requests were offered again in the second pass) | 96 | `make test` (`class0_free_queue`) |
+| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 29 cycles on a2a8ecc | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
@@ -195,13 +196,13 @@ minutes (`dv/tests/README.rst`).
 | pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.567% worst pair change on the shipped RTL, 5 cells more with the pause and 5 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.115% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.059% worst change of rate, 0.056% of count | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once (whose summed-cap assertion fails, listed below), 39.8% with three, 74.9% with three and a multicast location | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once, 9.760% with three and 42.713% with three and a multicast location, on a2a8ecc | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2, in class 3 and with a multicast burst added, the bursts at the 0.5 of line rate that the flow leaves | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`) |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | line-rate flow beside nine locations of its input and class, eight unicast and one multicast, each filled by a line-rate burst before it parked, C(4,4,4) | 85.7% change | below 1% | `make test` (`im_cap_pause`), listed below |
-| uniform load 0.95, steady windows, one seed each | 0.9930 at C(2,2,2) with two classes (seed 60, 20,000 cycles after 10,000), 1.0009 at C(2,3,2), 1.0015 at C(2,4,2) | 0.99 | `make test` (`uniform.c222`, `uniform.c233`, `uniform.c242`) |
-| uniform load 0.95, C(2,2,2), two classes, 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9930, 0.9894, 0.9949 and 0.9935, worst 0.9894 | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`), listed below |
+| uniform load 0.95, steady windows, one seed each | 1.0009 at C(2,3,2) and 1.0014 at C(2,4,2), on a2a8ecc | 0.99 | `make test` (`uniform.c233`, `uniform.c242`) |
+| uniform load 0.95, C(2,2,2), two classes, 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9955, 0.9968, 0.9922 and 0.9906, worst 0.9906, on a2a8ecc (0.9930, 0.9894, 0.9949 and 0.9935 on 1052be4) | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`) |
 | uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
 | uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
@@ -209,7 +210,8 @@ minutes (`dv/tests/README.rst`).
 | unbalanced traffic, C(4,4,4), two classes, w = 0.5, steady-state window | 0.9269 (seed 343) | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
 | unbalanced traffic, w = 1, C(4,8,4) and C(4,5,4), 6,000 cycles after 19,000, four seeds each, on bed3cc3 | throughput 0.9822 to 0.9828 and 0.9646 to 0.9664, slowest flow 0.9773 and 0.9560 on the worst seed | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
 | unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time, on commit 953f0ec | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
-| line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0 | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
+| line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0, on a2a8ecc | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
+| permutation, every input one flow at 0.95 to its own output, a shift by one output module and a random permutation, four classes, steady windows | C(4,8,4): slowest flow 0.9990 and 0.9989; C(4,4,4): slowest flow 0.0000 (shift) and 0.0491 (random), on a2a8ecc | every flow 0.99 | `make test` (`permutation.*`), `make test-long` (their seeds), C(4,4,4) listed below |
 | DWRR byte shares | within 0.3% of the quantum shares | within 5% | `make test` (`dwrr_shares`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
@@ -221,6 +223,8 @@ minutes (`dv/tests/README.rst`).
 | control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | pass at C(4,4,4): cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards, every credit back | | `make test` (`ecc_auto_fence`) |
 | control double errors on IM-to-CM and CM-to-OM links, in a multicast cell and read from an IM bank, `AUTO_FENCE` set and clear, C(4,4,4) and C(2,2,2) | cell counted once, every other cell once and in order, the lost cell's flow served afterwards, credits back to capacity, nothing fenced | | `make test` (`contain_*.c222`), `make test-long` (`contain_*` at C(4,4,4)) |
 | lost return, also with `FENCE_REQ` written 0 during the repair, on a module already draining, held draining by a pause, and on the last module in service | the blamed module fenced and resynchronized, then back in service carrying traffic, no loss or reordering | | `make test` (`lost_return*.c222`, `fence_first_cycle.c222`), `make test-long` (the same at C(4,4,4)) |
+| lost OM-to-CM return repaired location by location, with `OM_LOC_CAP` at 0 and with the location's own pair paused, C(4,4,4) | repair done 94 cycles after the loss at cap 0 and 69 cycles after the pause ended, no cell lost or reordered, the flow then at 1.0000 of line rate, class-0 cells of the module's other queues at most 36 and 30 cycles during the repair, on a2a8ecc | class 0 96, flow 0.99 | `make test` (`repair_loc_cap0`, `repair_paused_pool`) |
+| level lanes unreadable (two-bit errors) over the window or over the whole run, uniform load 0.9, against the same seed without | no change of delivered cells, every cell once and in order, credits back to capacity, C(4,4,4) and C(2,2,2), on a2a8ecc | change within 0.2% | `make test` (`level_*.c222`), `make test-long` (`level_corrupt`, `level_max`) |
 
 ### Checks
 
@@ -480,15 +484,18 @@ reordering of cells or a hang.
 
 | Issue | Reason or figure |
 |---|---|
-| Most C(8,8,8) acceptance lines have not run on the RTL of 1052be4 | On 1052be4, `zero_load_latency.c888`, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, `class0_latency` before the IM park cap, and `uniform.long` before the registered CM caps. The unbalanced sweep at w = 0 to 0.75, `class0_latency`, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 56 ms of wall time per cycle and up to 13 GB on this RTL, one run at a time, so `class0_latency` alone needs about 95 minutes. |
+| Most C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (a2a8ecc), `zero_load_latency.c888`, `pause_parked.together.c888` and `summed_cap_row.c888` passed at full size and `permutation.shift.c888` failed as listed. `class0_latency` passed on 24cf8a1, before the grant budget per location. On 1052be4, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3 and `uniform.long` before the registered CM caps. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 15 ms of wall time per cycle and up to 14 GB, one run at a time, so `class0_latency` takes about 25 minutes. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
-| Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), 0.9547 at C(4,4,4) (seed 14), and at 0.9560 and 0.9773 at C(4,5,4) and C(4,8,4) on the worst of four seeds, each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
+| Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), and on the worst of four seeds on a2a8ecc at 0.9533 at C(4,4,4), 0.9560 at C(4,5,4) and 0.9773 at C(4,8,4), each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | The dispatcher's class-0 bound is proved for a pinned queue only | The interface specification bounds a class-0 queue's wait at (k + 1)(`URGENT_SLOTS` + 4) + k eligible slots, k being the other class-0 queues of its input with cells. `im_disp_pinned` proves it to 32 cycles at C(2,2,2). For any queue (`im_disp_free`) the solver proved steps 0 to 30 and was undecided in step 31, the first in which the bound can be broken, at a 1,800 s limit, and `make formal` stops it at 600 s. Neither proof has the summed CM cap. Class-0 multicast keeps the two-cell correction, so a class-0 multicast cell beside bulk grants to its output modules on every link is bounded only by the urgent claim, about 136 cycles at the default `URGENT_SLOTS`, above the 96-cycle target, and no test covers that case (J15 of `doc/design_review.rst`). The unit line `im_disp.model` and the top-level class-0 lines pass. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
 | Parked cells of a location can spread over every CM | The dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). One CM per location and the CM multicast pool part were withdrawn from the architecture after the two builds below. A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share were withdrawn | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170% (by the count of the time), but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
-| The dispatcher does not act on the link backlog levels, so flows of several input modules can share a center module's link to one output module | Every center module reports its levels and every input module receives them, but the dispatcher places a free queue by its own input module's load and never moves a pinned queue, so `MOVE_COUNT` reads 0. Two input modules can then pin line-rate flows to two ports of one output module on the same center module, and the flows share that link for good: 0.500 of line rate each in `om_fan_in` at C(4,4,4), a class-1 flow with no cell delivered beside a class-0 flow in `om_fan_in.c222`, and the line-rate phase after the events of `ecc_double.c242` and `fence_first_cycle.c232`. A permutation at m = n meets this at most output modules (`permutation.shift` and `permutation.random` at C(4,4,4), PERM_FIGURES), while at C(4,8,4) every flow keeps 0.99. Two builds of placement by level and moves of pinned queues (the architecture's center-module choice from depth feedback) ran `om_fan_in`, `om_fan_in.c222` and `ecc_double.c242` at line rate, but left `permutation.shift` and `permutation.random` at C(4,4,4) at 0.8791 and 0.6178 of offered, because a moved queue lands on a link that another bank of its own input module uses (J8 of `doc/design_review.rst`), and together with the exact class-0 correction and the summed cap they lowered `uniform.c222` on seed 3 to 0.9873, below the 0.9894 worst of four seeds before, so they were taken back (the moves are in the history of main, commit 5cafb3a). |
+| The dispatcher does not act on the link backlog levels, so flows of several input modules can share a center module's link to one output module | Every center module reports its levels and every input module receives them, but the dispatcher places a free queue by its own input module's load and never moves a pinned queue, so `MOVE_COUNT` reads 0. Two input modules can then pin line-rate flows to two ports of one output module on the same center module, and the flows share that link for good: 0.500 of line rate each in `om_fan_in` at C(4,4,4), a class-1 flow with no cell delivered beside a class-0 flow in `om_fan_in.c222`, and the line-rate phase after the events of `ecc_double.c242` and `fence_first_cycle.c232`. A permutation at m = n meets this at most output modules (`permutation.shift` and `permutation.random` at C(4,4,4), slowest flows 0.0000 and 0.0491), while at C(4,8,4) every flow keeps 0.99. Two builds of placement by level and moves of pinned queues (the architecture's center-module choice from depth feedback) ran `om_fan_in`, `om_fan_in.c222` and `ecc_double.c242` at line rate, but left `permutation.shift` and `permutation.random` at C(4,4,4) at 0.8791 and 0.6178 of offered, because a moved queue lands on a link that another bank of its own input module uses (J8 of `doc/design_review.rst`), and together with the exact class-0 correction and the summed cap they lowered `uniform.c222` on seed 3 to 0.9873, below the 0.9894 worst of four seeds before, so they were taken back (the moves are in the history of main, commit 5cafb3a). |
+| A paused pair's location keeps its center module out of service for the pause | After a lost OM-to-CM return only the OM locations that the lost lane names are repaired, and a location of an unpaused port is cleared within 16 cycles of its last cell leaving the OM, but the repair of a paused pair's location waits for the pause to end, and the fence that then clears the input modules' counts keeps the module out of service meanwhile. Under uniform load at 0.95 the other flows lose about one eighth of their links for as long as the pause lasts (J6 of `doc/design_review.rst`, worked by hand, no test). |
+| A level lane stuck at zero reads as every level idle | The all-zero word is a valid codeword of the level lane, so a broken lane driver shows no error, and uncorrectable level lanes are not counted (J12 of `doc/design_review.rst`). Levels are not used by the dispatcher yet. |
+| `contain_mc.c222` fails on two further seeds | A sweep of the fence, lost-return and containment lines on seeds 1001 to 1003 (57 runs, not in the lists) failed `contain_mc.c222` on seeds 1001 and 1003: after the poisoned cells the class-1 flow from port 2 to port 0 ran at 0.0000 of line rate. It fails the same way on the RTL before the per-location repair, every cell was delivered once and in order, and the cause was not traced. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | `flo_im_disp` misses 384 MHz at m = 16 | On the RTL of commit a2a8ecc the dispatcher misses by 350 ps at m = 16 (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), on a path from the slot phase register to a queue's hold register, where it missed by 174 ps on 1052be4 and by 159 ps with the exact class-0 correction alone. It meets the clock with 49 ps to spare at m = 8 and 13 ps at m = 12. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
 | Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1052be4 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
