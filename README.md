@@ -89,7 +89,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit 8dd4cae ran `.ci/run` on the eight cores of the development machine alone in 23.6 minutes (1,416 s, 10,095 s of processor time, 11.7 GiB at most) and passed every target: lint, elab, coverage (94.8% of lines, 422 of 445, 94.2% of branches, 718 of 762, 32 of 32 cover points), formal (14 jobs pass, and the two listed class-0 bound jobs fail as listed), mutants (36 of 36 rows) and 116 test lines, of which 106 passed and the ten listed known issues failed as listed. Only documents changed after that run. A fresh clone of the earlier commit 439d111, pinned to two cores (`taskset -c 0,1`, so `JOBS=2`), took 67.9 minutes (4,076 s, 7,010 s of processor time) and passed lint, elab, coverage, formal and test, but failed mutants: the mutant run's own limit of 3,600 s counted the hour it waited for its slots behind the tests and cut 31 of its 36 rows unrun. That limit is gone since, and the two-core run has not been repeated (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit 78876e8 ran `.ci/run` on the eight cores of the development machine alone in about 10 minutes (607 s) and passed every target: lint, elab, coverage (95.0% of lines, 493 of 519, 93.3% of branches, 823 of 882, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 130 test lines, of which 121 passed and the nine listed known issues failed as listed. Only documents changed after that run. CI has not been timed on two cores since commit 439d111 (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
@@ -230,14 +230,14 @@ minutes (`dv/tests/README.rst`).
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 94.8% of lines (422 of 445), 94.2% of branches (718 of 762), 32 of 32 cover points, 1,412 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 14 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.0% of lines (493 of 519), 93.3% of branches (823 of 882), 32 of 32 cover points, 443 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
+| formal proofs at C(2,2,2), two classes (egress four) | 16 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles, the class-0 bound of a pinned queue to 32; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound of the interface specification, one other class-0 queue in the bank, C(2,2,2), URGENT_SLOTS at 1 | pinned queue: pass to 32 cycles, 55 s; any queue: steps 0 to 30 proved, step 31 undecided at a 1,800 s limit, stopped at 600 s in `make formal` (known issue) | | `make formal` (`im_disp_pinned`, `im_disp_free`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
 | fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
 | order from source to destination on `flo_top`, C(2,2,2), two classes, a watched pair of cells | out of reach (known issue): assertions hold through step 12 of the 63 cycles a cell's transit and two credit loops need, step 13 undecided at the 1,200 s limit, so the bound checks no cell that crosses the fabric; the twin `flo_order_inv` checks order per flow in every top-level test | 63 cycles | `make formal-deep` (`top_order`) |
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
-| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 198 s beside the other targets on six cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
+| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 420 s beside the other targets on eight cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | repair of a lost return location by location, one center module, one OM port with two classes, up to three faults, drop notices and a paused location | no error, 1,356,460 states, 29 s, 65 MB | | `make model` (`repair.m`) |
 | dispatcher read-ahead pipeline as built, with the class-0 turn, the per-bank urgent count and the exact class-0 correction, cut down (doc/formal.rst) | the class-0 bound holds, 767,081 states, 186 s, 65 MB | | `make model` (`disp_pipeline.m`) |
