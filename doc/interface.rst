@@ -704,7 +704,9 @@ input port g.
 
 Latency histograms at ``0x3400 + p*0x40 + b*4``: bin b of class p counts cells
 sent whose latency (first beat in to first beat offered) is ``8b`` to
-``8b + 7`` cycles, and bin 15 counts 120 cycles or more.
+``8b + 7`` cycles, and bin 15 counts 120 cycles or more. The latency is taken
+from 32-bit cycle counts, so a cell that waits 2^32 cycles (about 11.2 s at
+384 MHz) or more is binned by its latency modulo 2^32.
 
 Outcomes of requests that meet
 ------------------------------
@@ -797,7 +799,7 @@ Field             Bits    Meaning
 ``CTL_SRC_IM``    18:16   source input module b
 ``CTL_POISON``    20      data has an uncorrectable error
 ``CTL_LEN``       30:24   payload length
-``CTL_STAMP``     47:32   ingress timestamp, low 16 bits of a cycle count
+``CTL_STAMP``     63:32   ingress timestamp, a 32-bit cycle count
 ``CTL_MAP``       127:64  member bitmap: all ports from the IM, the OM's ports
                           in [n-1:0] from the CM
 ================  ======  ==============================================
@@ -1044,7 +1046,8 @@ header error, framing error, no-room drop and accepted cell from the ingress
 and buffer, single and double ECC errors from each stage that reads a cell
 (each with the cell's source port and class, the double error only where
 poison is set), sent, poisoned and flushed cells from the egress (with the
-latency from ``CTL_STAMP``), and fatal errors from any unit.
+latency from ``CTL_STAMP``, saturated at 127 cycles), and fatal errors from
+any unit.
 
 Shared blocks
 ~~~~~~~~~~~~~

@@ -25,7 +25,7 @@ module flo_top_cov #(
     input logic [MOD_PORTS*MODULES-1:0] in_room_drop,
     input logic [MOD_PORTS*MODULES-1:0] out_cell,
     input logic [MOD_PORTS*MODULES*CLASS_BITS-1:0] out_class,
-    input logic [MOD_PORTS*MODULES*16-1:0] out_latency,
+    input logic [MOD_PORTS*MODULES*LATENCY_W-1:0] out_latency,
     input logic [MOD_PORTS*MODULES-1:0] out_flush,
     input logic [MOD_PORTS*MODULES-1:0] out_poison,
     input logic ecc_single,
@@ -64,14 +64,14 @@ module flo_top_cov #(
 
   for (genvar g = 0; g < PORTS; g++) begin : g_port
     logic open_reg;
-    logic [15:0] latency;
+    logic [LATENCY_W-1:0] latency;
 
     always_ff @(posedge clk) begin
       if (rst) open_reg <= 1'b0;
       else if (s_axis_tvalid[g]) open_reg <= !s_axis_tlast[g];
     end
 
-    assign latency = out_latency[g*16+:16];
+    assign latency = out_latency[g*LATENCY_W+:LATENCY_W];
     assign header_beat[g] = s_axis_tvalid[g] && !open_reg;
     assign mc_header[g] = header_beat[g] && s_axis_tdata[g*512+HDR_MC_BIT];
     assign class0_out[g] = out_cell[g] && out_class[g*CLASS_BITS+:CLASS_BITS] == '0;

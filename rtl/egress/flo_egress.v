@@ -79,7 +79,7 @@ module flo_egress #(
   output wire [MOD_PORTS-1:0] flush_empty;
   output wire [MOD_PORTS-1:0] cell_out_vld;
   output wire [MOD_PORTS*CLASS_W-1:0] cell_out_class;
-  output wire [MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+  output wire [MOD_PORTS*LATENCY_W-1:0] cell_out_latency;
   output wire [MOD_PORTS-1:0] poison_drop_vld;
   output wire [MOD_PORTS*CLASS_W-1:0] poison_drop_class;
   output wire [MOD_PORTS-1:0] flush_drop_vld;
@@ -387,14 +387,22 @@ module flo_egress #(
 
       assign flush_empty[port] = flush_empty_reg;
 
+      // latency from first beat in to first beat offered, saturated
+      wire [  STAMP_W-1:0] latency;
+      wire [LATENCY_W-1:0] latency_sat;
+
+      assign latency = cycle_reg + 1'b1 - cand_stamp;
+      assign latency_sat = (|latency[STAMP_W-1:LATENCY_W]) ? {LATENCY_W{1'b1}} :
+          latency[LATENCY_W-1:0];
+
       // events
-      reg               cell_out_reg;
-      reg [CLASS_W-1:0] cell_out_class_reg;
-      reg [STAMP_W-1:0] cell_out_latency_reg;
-      reg               poison_drop_reg;
-      reg               flush_drop_reg;
-      reg [CLASS_W-1:0] poison_class_reg;
-      reg [CLASS_W-1:0] flush_class_reg;
+      reg                 cell_out_reg;
+      reg [  CLASS_W-1:0] cell_out_class_reg;
+      reg [LATENCY_W-1:0] cell_out_latency_reg;
+      reg                 poison_drop_reg;
+      reg                 flush_drop_reg;
+      reg [  CLASS_W-1:0] poison_class_reg;
+      reg [  CLASS_W-1:0] flush_class_reg;
 
       always @(posedge clk) begin
         if (rst) begin
@@ -406,15 +414,15 @@ module flo_egress #(
           poison_drop_reg <= discard && cand_poison;
           flush_drop_reg  <= drop || (discard && !cand_poison);
         end
-        cell_out_class_reg   <= cand_class;
-        cell_out_latency_reg <= cycle_reg + 1'b1 - cand_stamp;
-        poison_class_reg     <= cand_class;
-        flush_class_reg      <= drop ? drop_class : cand_class;
+        cell_out_class_reg <= cand_class;
+        cell_out_latency_reg <= latency_sat;
+        poison_class_reg <= cand_class;
+        flush_class_reg <= drop ? drop_class : cand_class;
       end
 
       assign cell_out_vld[port] = cell_out_reg;
       assign cell_out_class[port*CLASS_W+:CLASS_W] = cell_out_class_reg;
-      assign cell_out_latency[port*STAMP_W+:STAMP_W] = cell_out_latency_reg;
+      assign cell_out_latency[port*LATENCY_W+:LATENCY_W] = cell_out_latency_reg;
       assign poison_drop_vld[port] = poison_drop_reg;
       assign poison_drop_class[port*CLASS_W+:CLASS_W] = poison_class_reg;
       assign flush_drop_vld[port] = flush_drop_reg;

@@ -55,7 +55,7 @@ localparam CTL_POISON_BIT = 20;
 localparam CTL_LEN_LSB = 24;
 localparam CTL_LEN_W = 7;
 localparam CTL_STAMP_LSB = 32;
-localparam CTL_STAMP_W = 16;
+localparam CTL_STAMP_W = 32;
 localparam CTL_MAP_LSB = 64;
 localparam CTL_MAP_W = 64;
 
@@ -136,7 +136,9 @@ localparam QUANTUM_W = 12;
 localparam QUANTUM_RESET = 256;
 localparam DEFICIT_W = 14;
 
-// timestamp
-localparam STAMP_W = 16;
+// timestamp, and the latency that the egress reports, saturated at its
+// largest value
+localparam STAMP_W = 32;
+localparam LATENCY_W = 7;
 
 // verilator lint_on UNUSEDPARAM

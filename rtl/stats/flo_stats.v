@@ -83,7 +83,7 @@ module flo_stats (
   input [PORTS*CLASS_W-1:0] cell_in_class;
   input [PORTS-1:0] cell_out_vld;
   input [PORTS*CLASS_W-1:0] cell_out_class;
-  input [PORTS*STAMP_W-1:0] cell_out_latency;
+  input [PORTS*LATENCY_W-1:0] cell_out_latency;
   input [PORTS-1:0] drop_room_vld;
   input [PORTS*CLASS_W-1:0] drop_room_class;
   input [PORTS-1:0] drop_poison_vld;
@@ -151,14 +151,11 @@ module flo_stats (
   assign evt_class[KIND_DROP_POISON*PORTS*CLASS_W+:PORTS*CLASS_W] = drop_poison_class;
   assign evt_class[KIND_DROP_FLUSH*PORTS*CLASS_W+:PORTS*CLASS_W] = drop_flush_class;
 
-  // latency bin, eight cycles wide, the last bin open ended
+  // latency bin, eight cycles wide; the saturated latency puts 120 and more
+  // in the last bin
   always @* begin
     for (port = 0; port < PORTS; port = port + 1) begin
-      if (|cell_out_latency[port*STAMP_W+7+:STAMP_W-7]) begin
-        bin[port*BIN_W+:BIN_W] = {BIN_W{1'b1}};
-      end else begin
-        bin[port*BIN_W+:BIN_W] = cell_out_latency[port*STAMP_W+3+:BIN_W];
-      end
+      bin[port*BIN_W+:BIN_W] = cell_out_latency[port*LATENCY_W+3+:BIN_W];
     end
   end
 

@@ -134,7 +134,7 @@ module flo_top #(
   wire [                      PORTS*CLASS_W-1:0] in_class;
   wire [                              PORTS-1:0] out_cell;
   wire [                      PORTS*CLASS_W-1:0] out_class;
-  wire [                      PORTS*STAMP_W-1:0] out_latency;
+  wire [                    PORTS*LATENCY_W-1:0] out_latency;
   wire [                              PORTS-1:0] out_poison;
   wire [                      PORTS*CLASS_W-1:0] out_poison_class;
   wire [                              PORTS-1:0] out_flush;
@@ -681,7 +681,7 @@ module flo_top #(
       wire [          MOD_PORTS-1:0] ecc_dbe_vld;
       wire [          MOD_PORTS-1:0] cell_out_vld;
       wire [  MOD_PORTS*CLASS_W-1:0] cell_out_class;
-      wire [  MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+      wire [MOD_PORTS*LATENCY_W-1:0] cell_out_latency;
       wire [          MOD_PORTS-1:0] poison_drop_vld;
       wire [  MOD_PORTS*CLASS_W-1:0] poison_drop_class;
       wire [          MOD_PORTS-1:0] flush_drop_vld;
@@ -764,7 +764,7 @@ module flo_top #(
 
       assign out_cell[om*MOD_PORTS+:MOD_PORTS] = cell_out_vld;
       assign out_class[om*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = cell_out_class;
-      assign out_latency[om*MOD_PORTS*STAMP_W+:MOD_PORTS*STAMP_W] = cell_out_latency;
+      assign out_latency[om*MOD_PORTS*LATENCY_W+:MOD_PORTS*LATENCY_W] = cell_out_latency;
       assign out_poison[om*MOD_PORTS+:MOD_PORTS] = poison_drop_vld;
       assign out_poison_class[om*MOD_PORTS*CLASS_W+:MOD_PORTS*CLASS_W] = poison_drop_class;
       assign out_flush[om*MOD_PORTS+:MOD_PORTS] = flush_drop_vld;

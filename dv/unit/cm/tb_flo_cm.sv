@@ -195,7 +195,7 @@ module tb_flo_cm #(
     fabric_cell.src_in = $urandom_range(0, MOD_PORTS - 1);
     fabric_cell.cls = $urandom_range(0, CLASSES - 1);
     fabric_cell.len = $urandom_range(1, MAX_PAYLOAD);
-    fabric_cell.stamp = $urandom_range(0, 65535);
+    fabric_cell.stamp = int'($urandom());
     fabric_cell.mc = ($urandom_range(0, 99) < MC_PCT);
     fabric_cell.dest = $urandom_range(0, PORTS - 1);
     fabric_cell.map = '0;

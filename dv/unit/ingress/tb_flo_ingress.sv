@@ -334,7 +334,7 @@ module tb_flo_ingress;
           ctl[CTL_SRC_IN_LSB+:CTL_SRC_IN_W] = 3'(a);
           ctl[CTL_SRC_IM_LSB+:CTL_SRC_IM_W] = 3'(MODULE_INDEX);
           ctl[CTL_LEN_LSB+:CTL_LEN_W] = 7'(len);
-          ctl[CTL_STAMP_LSB+:CTL_STAMP_W] = 16'(cycle);
+          ctl[CTL_STAMP_LSB+:CTL_STAMP_W] = CTL_STAMP_W'(cycle);
           entry.ctl = {(mc && ok) ? group_map[dest] : 64'd0, ctl};
           cur_cell[a] = entry;
           mstate[a] = M_SECOND;

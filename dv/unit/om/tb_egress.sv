@@ -46,7 +46,7 @@ module tb_egress #(
   wire [MOD_PORTS-1:0] flush_empty;
   wire [MOD_PORTS-1:0] cell_out_vld;
   wire [MOD_PORTS*CLASS_W-1:0] cell_out_class;
-  wire [MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+  wire [MOD_PORTS*LATENCY_W-1:0] cell_out_latency;
   wire [MOD_PORTS-1:0] poison_drop_vld;
   wire [MOD_PORTS*CLASS_W-1:0] poison_drop_class;
   wire [MOD_PORTS-1:0] flush_drop_vld;
@@ -120,6 +120,10 @@ module tb_egress #(
   int write_cycles = 0;
   int first_latency = -1;
 
+  function automatic logic [LATENCY_W-1:0] saturated(logic [STAMP_W-1:0] latency);
+    return (latency >> LATENCY_W) != 0 ? '1 : LATENCY_W'(latency);
+  endfunction
+
   // dwrr reference, checked in the exact phase
   bit exact = 1'b0;
   int ref_deficit[CLASSES];
@@ -153,7 +157,7 @@ module tb_egress #(
     item.id = next_id++;
     item.class_id = class_id;
     item.len = 1 + int'($urandom() % MAX_PAYLOAD);
-    item.stamp = int'($urandom() % (1 << STAMP_W));
+    item.stamp = int'($urandom());
     item.poison = uniform() < poison_rate;
     for (int word = 0; word < 2 * BEAT_WORDS; word++)
     item.data[word*WORD_BITS+:WORD_BITS] = {$urandom(), $urandom()};
@@ -258,7 +262,7 @@ module tb_egress #(
           if (first_latency < 0) first_latency = int'(cycle - item.arrive_cycle);
           check(cell_out_vld[port], $sformatf("port %0d: no cell_out event", port));
           check(
-              cell_out_latency[port*STAMP_W+:STAMP_W] == STAMP_W'(stamp_count - item.stamp[STAMP_W-1:0]),
+              cell_out_latency[port*LATENCY_W+:LATENCY_W] == saturated(stamp_count - item.stamp[STAMP_W-1:0]),
               $sformatf("port %0d: latency event", port));
           check(int'(cell_out_class[port*CLASS_W+:CLASS_W]) == item.class_id, $sformatf(
                 "port %0d: event class", port));

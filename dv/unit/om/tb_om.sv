@@ -229,7 +229,7 @@ module tb_om #(
       item.port_map = 1 << port;
     end
     item.len = 1 + int'($urandom() % MAX_PAYLOAD);
-    item.stamp = int'($urandom() % (1 << STAMP_W));
+    item.stamp = int'($urandom());
     item.src = int'($urandom() % PORTS);
     item.poison_in = uniform() < poison_rate;
     item.data_single = uniform() < single_rate;

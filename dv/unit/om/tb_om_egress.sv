@@ -63,7 +63,7 @@ module tb_om_egress #(
   wire [MOD_PORTS-1:0] flush_empty;
   wire [MOD_PORTS-1:0] cell_out_vld;
   wire [MOD_PORTS*CLASS_W-1:0] cell_out_class;
-  wire [MOD_PORTS*STAMP_W-1:0] cell_out_latency;
+  wire [MOD_PORTS*LATENCY_W-1:0] cell_out_latency;
   wire [MOD_PORTS-1:0] poison_drop_vld;
   wire [MOD_PORTS*CLASS_W-1:0] poison_drop_class;
   wire [MOD_PORTS-1:0] flush_drop_vld;

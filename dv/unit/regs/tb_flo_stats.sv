@@ -30,7 +30,7 @@ module tb_flo_stats #(
 
   logic [KINDS-1:0][PORTS-1:0] evt_vld;
   logic [KINDS-1:0][PORTS*CLASS_W-1:0] evt_class;
-  logic [PORTS*STAMP_W-1:0] cell_out_latency;
+  logic [PORTS*LATENCY_W-1:0] cell_out_latency;
   logic [PORTS-1:0] hdr_err_vld;
   logic [PORTS-1:0] frame_err_vld;
   logic [SINGLE_SOURCES-1:0] src_single;
@@ -168,7 +168,7 @@ module tb_flo_stats #(
           if (kind >= KIND_ECC_SINGLE) pending_ecc[cell_word(g, p, kind)] += 1;
           else pending[cell_word(g, p, kind)] += 1;
           if (kind == KIND_CELLS_OUT) begin
-            pending[hist_word(p, latency_bin(cell_out_latency[g*STAMP_W+:STAMP_W]))] += 1;
+            pending[hist_word(p, latency_bin(cell_out_latency[g*LATENCY_W+:LATENCY_W]))] += 1;
           end
         end
       end
@@ -267,8 +267,7 @@ module tb_flo_stats #(
       end
     end
     for (int g = 0; g < PORTS; g++) begin
-      cell_out_latency[g*STAMP_W+:STAMP_W] = ($urandom_range(0, 9) == 0) ? STAMP_W'($urandom) :
-          STAMP_W'($urandom_range(0, 130));
+      cell_out_latency[g*LATENCY_W+:LATENCY_W] = LATENCY_W'($urandom_range(0, 127));
       hdr_err_vld[g] = $urandom_range(0, 99) < percent / 4;
       frame_err_vld[g] = $urandom_range(0, 99) < percent / 4;
     end
