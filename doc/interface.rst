@@ -127,8 +127,11 @@ Code   Condition                                                        Counter
 A framing error (code 2) takes precedence over a header error and over a
 no-room drop in the same cell, so such a cell is counted once, as a framing
 error. ``CELLS_IN`` counts cells that passed the header check, were admitted
-and whose second beat was well framed. Each error event is reported two
-cycles after the beat that ends the cell.
+and whose second beat was well framed. Each error event, and the count of an
+admitted cell in ``CELLS_IN``, falls in the second cycle after the beat that
+ends the cell. For a framing error that is the beat found wrong, a first beat
+with ``tlast`` 1 or a second beat with ``tlast`` 0. ``INT_RAW`` and
+``ERR_LOG`` show the event from the next cycle.
 
 Availability contract
 ---------------------
@@ -572,10 +575,15 @@ Registers
 
 The APB4 slave has 32-bit registers at word-aligned byte addresses. Every
 access completes in its first access cycle, with ``pready`` 1 and no wait
-states. A byte lane with ``pstrb`` 0 is not written. An access to an address
-not listed below completes with ``pslverr`` 1, reads 0 and writes nothing. A
-write to a read-only register is ignored without an error. ``pprot`` is
-ignored.
+states. A read returns a counter as it stood in its setup phase and any other
+register as it stood in its access phase. A byte lane with ``pstrb`` 0 is not
+written, except in ``ERR_LOG`` and the counters, which are cleared whole as
+described below. An access to an address not listed below completes with
+``pslverr`` 1, reads 0 and writes nothing. A write to a read-only register is
+ignored without an error. ``pprot`` is ignored. Bits outside the listed
+fields read 0 and ignore writes. So do the ``GROUP_MAP`` and ``FLUSH_REQ``
+bits of ports at or above ``PORTS`` and the ``GROUP_INDEX`` bits from
+ceil(log2(``GROUPS``)) up. ``FLUSH_EMPTY`` bits of such ports read 1.
 
 ==========  =====================  ======  ============  ==========================================
 Offset      Name                   Access  Reset         Description
@@ -615,13 +623,16 @@ Offset      Name                   Access  Reset         Description
 0x3400      latency histograms     RW      0             per class, table below
 ==========  =====================  ======  ============  ==========================================
 
-The ``*_CLASS_CAP`` and ``QUANTUM`` registers exist for p below ``CLASSES``;
-the others in their range are unmapped. ``QUANTUM[0]`` reads 0 and ignores
-writes. A cap is used as ``min(value, pool share of the stage)`` and takes
-effect for admissions from the cycle after the write. Caps should be changed
-only while no traffic is offered, because a lowered cap can break room
-already promised upstream and drop cells as ``ROOM_DROP``. ``IM_LOC_CAP``
-below ``K - 1`` disables rule a of the availability contract.
+The ``*_CLASS_CAP`` and ``QUANTUM`` registers exist for p below ``CLASSES``,
+and the others in their range are unmapped. The counter and histogram blocks
+of ports at or above ``PORTS`` and of classes at or above ``CLASSES`` are
+unmapped as well. ``QUANTUM[0]`` reads 0 and ignores writes. A cap is used as
+``min(value, pool share of the stage)`` and takes effect for admissions from
+the cycle after the write. Caps should be changed only while no traffic is
+offered, because a lowered cap can break room already promised upstream and
+drop cells as ``ROOM_DROP``. ``IM_LOC_CAP`` below ``K - 1`` disables rule a
+of the availability contract, and the upstream must then start cells under
+rule b only. ``avail_pool`` does not show it.
 
 ``INT_RAW`` bits, also used by ``INT_ENABLE`` and ``INT_STATUS``:
 
@@ -648,12 +659,13 @@ the clear leaves the bit set. ``irq`` is registered and follows
 single, 5 ECC double, 6 control double, 7 counter range, 8 tag FIFO
 overflow), [13:12] class, [5:0] port (the input port for codes 1 to 3, the
 source port for codes 4 and 5, and for codes 6 to 8 the center module k of
-a lost return, else 0, with class 0). A write clears it. An error in the
-same cycle as the write is captured. Of several errors in one cycle the
-first in this order is captured: ingress errors, errors found on reading an
-IM bank, at a CM output, in the control fields arriving at a CM, at an OM
-link input and on reading an OM bank for a port, and then codes 6, 7 and 8.
-Within each group the lowest port or link index wins.
+a lost return, else 0, with class 0). Any write clears it, whatever its data
+and strobes. An error in the same cycle as the write is captured. Of several
+errors in one cycle the first in this order is captured: ingress errors,
+errors found on reading an IM bank, at a CM output, in the control fields
+arriving at a CM, at an OM link input and on reading an OM bank for a port,
+and then codes 6, 7 and 8. Within each group the lowest port or link index
+wins.
 
 ``FATAL_STATUS`` bits: [0] ``CTL_DOUBLE``, [1] ``COUNT_RANGE``,
 [2] ``TAG_OVERFLOW``. A write of 1 clears a bit.
@@ -672,15 +684,19 @@ cycle and shows them from the second cycle after it. It wraps from
 module, and ``FLUSH_DONE`` on the rising edge of ``FLUSH_REQ & FLUSH_EMPTY``
 of any port, which includes a flush requested on a port that is already
 empty. ``GROUP_CMD`` values other than 1 and 2 are ignored. A commit with an
-all-zero map leaves the group invalid.
+all-zero map leaves the group invalid, and a group whose map names only
+ports at or above ``PORTS`` is committed with an all-zero map and stays
+invalid.
 
-Counters are 32 bits, stop at 0xFFFFFFFF and are cleared by any write,
-whatever its data and strobes. A counter shows an event from the second cycle
-after it, and ``ECC_SINGLE`` and ``ECC_DOUBLE`` from the third, because their
-reports are summed in a pipeline stage of their own. An increment is applied
-in the cycle before the counter shows it. A read in the same cycle as an
-increment returns the value before it, and the increment is kept. A write in
-the same cycle as an increment clears the counter and the increment is lost.
+Counters, the histogram bins included, are 32 bits, stop at 0xFFFFFFFF and
+are cleared by any write, whatever its data and strobes. ``CELLS_OUT`` and
+the histogram bins count a cell in the cycle in which its first beat is first
+offered. A counter shows an event from the second cycle after it, and
+``ECC_SINGLE`` and ``ECC_DOUBLE`` from the third, because their reports are
+summed in a pipeline stage of their own. An increment is applied in the
+cycle before the counter shows it. A read in the same cycle as an increment
+returns the value before it, and the increment is kept. A write in the same
+cycle as an increment clears the counter and the increment is lost.
 ``ECC_SINGLE`` and ``ECC_DOUBLE`` rise by the number of reports of their
 (source port, class) in the cycle, up to one per stage, link and port that
 reads the cell.
