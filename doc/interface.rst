@@ -392,6 +392,8 @@ below), when the 0 takes effect at the end of the repair. Traffic goes on
 through the other center modules with no loss, duplication or reordering. A request while a drain is under way for
 another module is independent of it. A module is in service while its
 ``FENCE_REQ`` bit is 0, and software must keep at least one module in service.
+``FENCE_STATUS`` and ``DRAINING`` show a ``FENCE_REQ`` write to a read whose
+access phase is three or more cycles after the write's access phase.
 
 With ``CTRL.AUTO_FENCE`` set, the block also fences a center module on its
 own after a fatal error that can be attributed to it (see Errors). Hardware
@@ -418,9 +420,11 @@ the module to service by writing 0 to ``FENCE_REQ[k]`` as usual and clears
 
 Writing 1 to bit d of ``FLUSH_REQ`` flushes port d: its egress discards every
 cell queued for it, one per slot, ignoring pause and ``m_axis_tready``, and
-counts each in ``DROP_FLUSH``. A cell whose first beat is already offered is
-held in the output register until accepted, while the discards behind it
-proceed. ``FLUSH_EMPTY[d]`` is 1 while nothing is queued for d. Cells keep
+counts each in ``DROP_FLUSH``. No cell begins on a flushed port later than
+the cycle after the access phase of the write. A cell whose first beat is
+already offered is held in the output register until accepted, while the
+discards behind it proceed. ``FLUSH_EMPTY[d]`` is 1 while nothing is queued
+for d. A cell held in the output register does not count. Cells keep
 arriving for a flushed port and are discarded in turn until the request is
 cleared.
 

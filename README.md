@@ -504,7 +504,6 @@ reordering of cells or a hang.
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound undecided for a free queue | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts, which the repair model (`repair.m`) and the CM scheduler's proof cover. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound is proved for a pinned queue to 32 cycles and is undecided for any queue (`im_disp_free`, a known issue, see above), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
-| No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
 | Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which no test has shown the design to issue. |
