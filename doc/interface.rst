@@ -764,6 +764,11 @@ center modules in one slot
 Test conditions
 ---------------
 
+Throughput figures are measured with the upstream scheduler of the reference
+model (``dv/model/flo_model.c``). It serves the classes of a port in strict
+order and the destinations of a class round robin, and in cycle t it decides
+on the availability bits of cycle t - ``UPSTREAM_LAG``.
+
 Throughput targets hold in steady state. A measurement opens its window once
 the cells held inside the block (accepted at the inputs and not yet delivered
 or dropped) have stopped growing, and the window is long enough that their
