@@ -319,8 +319,8 @@ with the dispatcher, flo_cm, flo_om and flo_egress still to come:
 | flo_ingress | 8 | 150 | 75,078 | 16,561 | 128 | 40,631 |
 | flo_im_buf | 8 | 3 | 531,060 | 78,395 | 288 | 502,190 |
 | flo_im_disp | 8 | -30 | 915,078 | 79,771 | 0 | 104,909 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 8 | 69 | 944,763 | 190,374 | 320 | 1,009,776 |
+| flo_om | 8 | 17 | 308,536 | 55,116 | 320 | 528,347 |
 | flo_egress | 8 | 41 | 85,632 | 25,601 | 0 | 13,313 |
 | top level, units as models | 1 | 5 | 635,234 | 75,875 | 0 | 17,678,166 |
 | whole design | | -30 | 23,516,362 | 3,642,419 | 8,448 | 17,678,166 |
@@ -335,8 +335,8 @@ At C(2,2,2) with two classes it met the clock, with 0.44 GB at most:
 | flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
 | flo_im_buf | 2 | 234 | 45,495 | 7,774 | 12 | 39,469 |
 | flo_im_disp | 2 | 566 | 9,353 | 1,487 | 0 | 1,175 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
+| flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
 | flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
 | top level, units as models | 1 | 9 | 18,997 | 3,664 | 0 | 2,593 |
 | whole design | | 4 | 339,663 | 64,966 | 168 | 250,480 |
@@ -350,8 +350,8 @@ At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
 | flo_ingress | 4 | 309 | 38,399 | 8,678 | 64 | 20,416 |
 | flo_im_buf | 4 | 61 | 116,490 | 19,579 | 24 | 82,641 |
 | flo_im_disp | 4 | 45 | 53,108 | 6,751 | 0 | 6,477 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 4 | 13 | 109,334 | 16,697 | 80 | 136,199 |
+| flo_om | 4 | 35 | 77,741 | 13,452 | 80 | 132,289 |
 | flo_egress | 4 | 1 | 41,098 | 12,649 | 0 | 6,413 |
 | top level, units as models | 1 | 3 | 65,058 | 11,356 | 0 | 8,923 |
 | whole design | | 1 | 1,809,714 | 322,580 | 992 | 1,546,662 |
@@ -402,13 +402,13 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_ingress | 1052be4 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | 1052be4 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
 | flo_im_disp | 1052be4 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 1052be4 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_om | 1052be4 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | 1052be4 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | 1052be4 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
+| flo_fence | 1052be4 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
 | flo_stats | 1052be4 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | 2 | 2,687 | 619 | 0 | 372 | `make synth SYN_TOP=flo_regs` |
+| flo_regs | 1052be4 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
 The RTL column names the commit whose RTL was laid out.
 flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
@@ -448,7 +448,7 @@ clock, not from short paths:
 
 | Unit | Latency WC (ps) | Latency BC (ps) | Hold WC / BC, port clock 180 ps | Hold WC / BC, port clock on the unit's tree |
 |---|---|---|---|---|
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_om | 392 to 712 | 230 to 421 | -439.4 / -176.8 | not measured |
 | flo_im_buf | 453 to 836 | 281 to 518 | -577.1 / -282.3 | -20.2 / 7.9 |
 
 Both sets of hold figures are of the same placed design with its tree and
