@@ -202,7 +202,7 @@ minutes (`dv/tests/README.rst`).
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | line-rate flow beside nine locations of its input and class, eight unicast and one multicast, each filled by a line-rate burst before it parked, C(4,4,4) | 85.7% change | below 1% | `make test` (`im_cap_pause`), listed below |
 | uniform load 0.95, steady windows, one seed each | 1.0009 at C(2,3,2) and 1.0014 at C(2,4,2), on a2a8ecc | 0.99 | `make test` (`uniform.c233`, `uniform.c242`) |
-| uniform load 0.95, C(2,2,2), two classes, 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9955, 0.9968, 0.9922 and 0.9906, worst 0.9906, on a2a8ecc (0.9930, 0.9894, 0.9949 and 0.9935 on 1052be4) | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`) |
+| uniform load 0.95, C(2,2,2), two classes, the reference model's upstream scheduler (strict class order, destinations round robin), 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9955, 0.9968, 0.9922 and 0.9906, worst 0.9906, on a2a8ecc (0.9930, 0.9894, 0.9949 and 0.9935 on 1052be4) | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`) |
 | uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
 | uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
@@ -319,8 +319,8 @@ with the dispatcher, flo_cm, flo_om and flo_egress still to come:
 | flo_ingress | 8 | 150 | 75,078 | 16,561 | 128 | 40,631 |
 | flo_im_buf | 8 | 3 | 531,060 | 78,395 | 288 | 502,190 |
 | flo_im_disp | 8 | -30 | 915,078 | 79,771 | 0 | 104,909 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 8 | 69 | 944,763 | 190,374 | 320 | 1,009,776 |
+| flo_om | 8 | 17 | 308,536 | 55,116 | 320 | 528,347 |
 | flo_egress | 8 | 41 | 85,632 | 25,601 | 0 | 13,313 |
 | top level, units as models | 1 | 5 | 635,234 | 75,875 | 0 | 17,678,166 |
 | whole design | | -30 | 23,516,362 | 3,642,419 | 8,448 | 17,678,166 |
@@ -335,8 +335,8 @@ At C(2,2,2) with two classes it met the clock, with 0.44 GB at most:
 | flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
 | flo_im_buf | 2 | 234 | 45,495 | 7,774 | 12 | 39,469 |
 | flo_im_disp | 2 | 566 | 9,353 | 1,487 | 0 | 1,175 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
+| flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
 | flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
 | top level, units as models | 1 | 9 | 18,997 | 3,664 | 0 | 2,593 |
 | whole design | | 4 | 339,663 | 64,966 | 168 | 250,480 |
@@ -350,8 +350,8 @@ At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
 | flo_ingress | 4 | 309 | 38,399 | 8,678 | 64 | 20,416 |
 | flo_im_buf | 4 | 61 | 116,490 | 19,579 | 24 | 82,641 |
 | flo_im_disp | 4 | 45 | 53,108 | 6,751 | 0 | 6,477 |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 4 | 13 | 109,334 | 16,697 | 80 | 136,199 |
+| flo_om | 4 | 35 | 77,741 | 13,452 | 80 | 132,289 |
 | flo_egress | 4 | 1 | 41,098 | 12,649 | 0 | 6,413 |
 | top level, units as models | 1 | 3 | 65,058 | 11,356 | 0 | 8,923 |
 | whole design | | 1 | 1,809,714 | 322,580 | 992 | 1,546,662 |
@@ -402,13 +402,13 @@ the margin) and mended them, and the worst slew after detailed routing was
 | flo_ingress | 1052be4 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
 | flo_im_buf | 1052be4 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
 | flo_im_disp | 1052be4 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_cm | 1052be4 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_om | 1052be4 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
 | flo_egress | 1052be4 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
 | flo_credit | 1052be4 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
+| flo_fence | 1052be4 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
 | flo_stats | 1052be4 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | 2 | 2,687 | 619 | 0 | 372 | `make synth SYN_TOP=flo_regs` |
+| flo_regs | 1052be4 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
 
 The RTL column names the commit whose RTL was laid out.
 flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
@@ -448,7 +448,7 @@ clock, not from short paths:
 
 | Unit | Latency WC (ps) | Latency BC (ps) | Hold WC / BC, port clock 180 ps | Hold WC / BC, port clock on the unit's tree |
 |---|---|---|---|---|
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
+| flo_om | 392 to 712 | 230 to 421 | -439.4 / -176.8 | not measured |
 | flo_im_buf | 453 to 836 | 281 to 518 | -577.1 / -282.3 | -20.2 / 7.9 |
 
 Both sets of hold figures are of the same placed design with its tree and
@@ -487,6 +487,7 @@ reordering of cells or a hang.
 | Most C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (a2a8ecc), `zero_load_latency.c888`, `pause_parked.together.c888` and `summed_cap_row.c888` passed at full size and `permutation.shift.c888` failed as listed. `class0_latency` passed on 24cf8a1, before the grant budget per location. On 1052be4, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3 and `uniform.long` before the registered CM caps. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 15 ms of wall time per cycle and up to 14 GB, one run at a time, so `class0_latency` takes about 25 minutes. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), and on the worst of four seeds on a2a8ecc at 0.9533 at C(4,4,4), 0.9560 at C(4,5,4) and 0.9773 at C(4,8,4), each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
+| Other legal upstream schedulers can fall below 0.99 at C(2,2,2) | The `uniform.c222` figures (worst 0.9906 of four seeds) are of the reference model's scheduler. Under the same availability contract and the same windows (10,000 cycles of warm-up, 20,000 measured, each window steady), a scheduler that starts the oldest allowed cell first, class 0 first, delivered 0.9950, 0.9888, 0.9882 and 0.9865 of offered load on four seeds. Another scheduler with strict class order and destinations in round robin gave 0.9918 to 0.9931 in its steady windows. The requirement's 0.99 is at the default size. |
 | The dispatcher's class-0 bound is proved for a pinned queue only | The interface specification bounds a class-0 queue's wait at (k + 1)(`URGENT_SLOTS` + 4) + k eligible slots, k being the other class-0 queues of its input with cells. `im_disp_pinned` proves it to 32 cycles at C(2,2,2). For any queue (`im_disp_free`) the solver proved steps 0 to 30 and was undecided in step 31, the first in which the bound can be broken, at a 1,800 s limit, and `make formal` stops it at 600 s. Neither proof has the summed CM cap. Class-0 multicast keeps the two-cell correction, so a class-0 multicast cell beside bulk grants to its output modules on every link is bounded only by the urgent claim, about 136 cycles at the default `URGENT_SLOTS`, above the 96-cycle target, and no test covers that case (J15 of `doc/design_review.rst`). The unit line `im_disp.model` and the top-level class-0 lines pass. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
@@ -504,7 +505,6 @@ reordering of cells or a hang.
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound undecided for a free queue | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts, which the repair model (`repair.m`) and the CM scheduler's proof cover. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound is proved for a pinned queue to 32 cycles and is undecided for any queue (`im_disp_free`, a known issue, see above), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
-| No read latency is specified for `DRAINING` and `FENCE_STATUS` | A read set up in the first cycle after a write to `FENCE_REQ` returns the state before the write (`fence_first_cycle`, printed and not gated). The interface specification does not say from which cycle the two registers show the write. |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
 | Mutants are proved equivalent at one size | Seven rows are proved equivalent on their modules at C(2,2,2) only. Four of those proofs rely on the reader of an output ignoring it without its valid bit (`dv/mutants/equivalent.txt`). |
 | Synthesis reader warnings | reads that can pass the end of arrays of non-power-of-two depth (`make elab`), which no test has shown the design to issue. |
