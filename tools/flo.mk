@@ -10,6 +10,8 @@ export FLO_SIM := poppy sim --threads 1 +incdir+$(INCDIR)
 export FLO_SIM_SEED := --seed
 export FLO_SIM_PARAM := -G
 export FLO_SIM_RANDOM := --two-state=random:SEED --two-state-module flo_top
+# start of the simulator's report of an $error, $fatal or failed assertion
+export FLO_SIM_ERROR := ^(ERROR|FATAL):
 
 # lines above 16 ports: most of the peak of a run is code that the simulator
 # compiles while it runs, and two compiling threads lowered the peak of a
