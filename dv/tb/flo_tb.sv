@@ -261,16 +261,20 @@ module flo_tb #(
     return count(COUNT_PENDING, 0) + count(COUNT_BACKLOG, 0);
   endfunction
 
-  function automatic void check(bit ok, string reason);
+  // the check of a figure names its gate as RESULT line and field (uniform_throughput.ratio), and
+  // the runner excuses a listed line only on the gates its row names
+  function automatic void check(bit ok, string reason, string gate = "");
     if (!ok && !failed) begin
       failed = 1'b1;
       fail_reason = reason;
     end
-    if (!ok) $display("check failed at cycle %0d: %s", cycle, reason);
+    if (!ok && gate != "") $display("check failed at cycle %0d gate %s: %s", cycle, gate, reason);
+    else if (!ok) $display("check failed at cycle %0d: %s", cycle, reason);
   endfunction
 
   task automatic finish_test();
     flo_model_report();
+    $display("model errors: %0d", count(COUNT_ERRORS, 0));
     if (count(COUNT_ERRORS, 0) != 0) begin
       fail_reason = {
         $sformatf("%0d model errors, first: %s", count(COUNT_ERRORS, 0), flo_model_first_error()),
@@ -508,7 +512,7 @@ module flo_tb #(
     if (gated)
       check(sampled && offered > 0 && size * 500 < offered, $sformatf(
             "not a measurement: the cells inside the fabric changed by %0d over the window of %s, 0.2%% of the %0d offered is %.1f",
-            change, what, offered, 0.002 * real'(offered)));
+            change, what, offered, 0.002 * real'(offered)), "steady_window.change");
   endfunction
 
   // delivered over offered in the window, per class and for the worst output port
@@ -566,7 +570,8 @@ module flo_tb #(
     for (int p = 1; p < CLASSES; p++)
       $display("RESULT zero_load_latency_class%0d max=%0d (not gated)", p, count(COUNT_LAT_MAX, p));
     check(worst <= ZERO_LOAD_LIMIT, $sformatf(
-          "zero-load class-0 latency %0d above %0d", worst, ZERO_LOAD_LIMIT));
+          "zero-load class-0 latency %0d above %0d", worst, ZERO_LOAD_LIMIT),
+          "zero_load_latency.max");
     drain();
   endtask
 
@@ -579,7 +584,8 @@ module flo_tb #(
     $display("RESULT class0_latency max=%0d cells=%0d limit=%0d", worst, count(COUNT_LAT_CELLS, 0),
              LOADED_LIMIT);
     check(worst <= LOADED_LIMIT, $sformatf(
-          "class-0 latency %0d above %0d under bulk load", worst, LOADED_LIMIT));
+          "class-0 latency %0d above %0d under bulk load", worst, LOADED_LIMIT),
+          "class0_latency.max");
     drain();
   endtask
 
@@ -601,7 +607,8 @@ module flo_tb #(
     print_shares();
     report_steady($sformatf("uniform load %.2f", load), load >= 0.9);
     if (load >= 0.9)
-      check(ratio >= 0.99, $sformatf("uniform load %.2f delivered %.4f of offered", load, ratio));
+      check(ratio >= 0.99, $sformatf("uniform load %.2f delivered %.4f of offered", load, ratio),
+            "uniform_throughput.ratio");
     drain();
   endtask
 
@@ -631,7 +638,8 @@ module flo_tb #(
              cycles));
     print_shares();
     report_steady($sformatf("unbalanced w=%.2f", w));
-    check(ratio >= 0.92, $sformatf("unbalanced traffic w=%.2f throughput %.4f", w, ratio));
+    check(ratio >= 0.92, $sformatf("unbalanced traffic w=%.2f throughput %.4f", w, ratio),
+          "unbalanced.throughput");
 
     // at w = 1 every input holds one flow, pinned to one center module at a time
     if ($test$plusargs("flows") && w == 1.0) begin
@@ -647,7 +655,8 @@ module flo_tb #(
       $display("RESULT unbalanced_flows w=1.00 min_rate=%.4f port=%0d limit=0.99", worst,
                worst_port);
       check(worst >= 0.99, $sformatf(
-            "at w=1 the flow of port %0d ran at %.4f of line rate", worst_port, worst));
+            "at w=1 the flow of port %0d ran at %.4f of line rate", worst_port, worst),
+            "unbalanced_flows.min_rate");
     end
     drain();
   endtask
@@ -673,7 +682,8 @@ module flo_tb #(
     $display("RESULT single_flow min_rate=%.4f port=%0d limit=0.99", worst, worst_port);
     report_steady("single_flow");
     check(worst >= 0.99, $sformatf(
-          "flow %0d to %0d ran at %.4f of line rate", worst_port, worst_port, worst));
+          "flow %0d to %0d ran at %.4f of line rate", worst_port, worst_port, worst),
+          "single_flow.min_rate");
     drain();
   endtask
 
@@ -710,7 +720,8 @@ module flo_tb #(
     change = flo_model_baseline_change();
     $display("RESULT pause_isolation max_change=%.3f%% limit=1%%", real'(change) / 1e4);
     check(change < 10000, $sformatf(
-          "an unpaused pair changed throughput by %.3f%%", real'(change) / 1e4));
+          "an unpaused pair changed throughput by %.3f%%", real'(change) / 1e4),
+          "pause_isolation.max_change");
   endtask
 
   task automatic test_pause_beside_flow();
@@ -731,7 +742,8 @@ module flo_tb #(
     $display(
         "RESULT pause_beside_flow port=%0d paused_class=%0d flow_class=%0d rate=%.4f limit=0.99",
         port, paused_class, flow_class, rate);
-    check(rate >= 0.99, $sformatf("line-rate flow beside a paused class ran at %.4f", rate));
+    check(rate >= 0.99, $sformatf("line-rate flow beside a paused class ran at %.4f", rate),
+          "pause_beside_flow.rate");
     drain();
   endtask
 
@@ -753,7 +765,9 @@ module flo_tb #(
         real'(count(COUNT_OFFERED_PAIR, other_port * CLASSES + cls));
     $display("RESULT pool_cap_pause location_bit=%0b other_flow_ratio=%.4f limit=0.99",
              avail_uc[(src*PORTS+paused_port)*CLASSES+cls], rate);
-    check(rate >= 0.99, $sformatf("the other flow of the paused class ran at %.4f of offered", rate));
+    check(rate >= 0.99, $sformatf(
+          "the other flow of the paused class ran at %.4f of offered", rate),
+          "pool_cap_pause.other_flow_ratio");
     check(avail_uc[(src*PORTS+paused_port)*CLASSES+cls] === 1'b0,
           "the paused location still advertises room after a long pause");
     apb_read(REG_INT_RAW, raw);
@@ -948,7 +962,8 @@ module flo_tb #(
       $display("RESULT dwrr_shares port=%0d class=%0d share=%.4f expected=%.4f", port, p, share,
                expected);
     end
-    check(worst <= 0.05, $sformatf("a DWRR share is %.1f%% off its quantum's share", worst * 100));
+    check(worst <= 0.05, $sformatf("a DWRR share is %.1f%% off its quantum's share", worst * 100),
+          "dwrr_shares.share");
     check(count(COUNT_DELIVERED, 0) >= line_slots(cycles) * 99 / 100, $sformatf(
           "the backlogged port sent %0d cells in %0d slots",
           count(
@@ -1763,7 +1778,7 @@ module flo_tb #(
           placement,
           gate_count ? "delivered count" : "delivery rate",
           real'(gated) / 1e4
-          ));
+          ), gate_count ? "pause_flows.max_change_count" : "pause_flows.max_change_rate");
   endtask
 
   // multicast to every port, one member paused in one class for the whole window
@@ -1896,7 +1911,7 @@ module flo_tb #(
         center, waited, rates[1], rates[0], ratio, least);
     check(ratio >= least, $sformatf(
           "with center module %0d fenced, %.4f of line rate delivered 1,000 to %0d cycles after the request, %.4f of the %.4f without the fence",
-          center, rates[1], 1000 + cycles, ratio, rates[0]));
+          center, rates[1], 1000 + cycles, ratio, rates[0]), "fence_line_rate.ratio");
   endtask
 
   // a line-rate flow while each center module is fenced in turn, so one fence takes its module

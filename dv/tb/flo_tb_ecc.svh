@@ -294,7 +294,7 @@
           destinations[worst_flow],
           classes[worst_flow],
           worst
-          ));
+          ), {what, ".min_rate"});
     flo_model_stop();
     while (owed() != 0) @(posedge clk);
   endtask

@@ -123,6 +123,7 @@
         "RESULT %s %s beside_flow=%0d.%0d load=%.2f rate_without_pause=%.4f rate_with_pause=%.4f max_change=%.3f%% limit=1%%",
         test_name, what, watch_port, watch_class, watch_load, rates[0], rates[1],
         real'(change) / 1e4);
+    check(change >= 0, "the flows of the two runs were not compared");
     check(change >= 0 && change < 10000, $sformatf(
           "%s: a flow beside the paused pairs changed throughput by %.3f%% (port %0d class %0d delivered %0d cells against %0d)",
           what,
@@ -131,7 +132,7 @@
           watch_class,
           watched_cells[1],
           watched_cells[0]
-          ));
+          ), {test_name, ".max_change"});
   endtask
 
   // pairs of one output module parked from every input of input module 0, optionally with a
@@ -358,7 +359,8 @@
     print_shares();
     report_steady("hot_spot");
     foreach (ports[i])
-      check(rates[i] >= 0.99, $sformatf("port %0d received %.4f of line rate", ports[i], rates[i]));
+      check(rates[i] >= 0.99, $sformatf("port %0d received %.4f of line rate", ports[i], rates[i]),
+            "hot_spot.rate");
     drain();
   endtask
 
@@ -549,7 +551,7 @@
           worst_flow,
           classes[worst_flow],
           worst
-          ));
+          ), "om_fan_in.min_rate");
     drain();
   endtask
 
@@ -623,7 +625,7 @@
           destinations[worst_src],
           classes[worst_src],
           worst
-          ));
+          ), "permutation.ratio");
     drain();
   endtask
 
