@@ -6,11 +6,17 @@ Top-level list lines: name MOD_PORTS CENTERS MODULES CLASSES seed cycles list [+
 
 The simulator command comes from the environment (FLO_SIM, FLO_SIM_SEED,
 FLO_SIM_PARAM, FLO_SIM_RANDOM, and FLO_SIM_LARGE for the lines of more than
-FULL_SIZE_PORTS ports), which the make include sets. A top-level line
+FULL_SIZE_PORTS ports), which the make include sets, and so does the pattern
+of the simulator's own error reports (FLO_SIM_ERROR). A top-level line
 may add parameter overrides as NAME=VALUE words, and tests named
 random_start.* start the design from random register values. A test passes
-only when the simulator exits 0 and prints "PASS <name>". A test named in the
-known-issues file may fail without failing the run; it is still reported.
+only when the simulator exits 0 and prints "PASS <name>".
+
+A row of the known-issues file reads "name gate=RESULT.field[,RESULT.field]
+reason". A listed line that fails is excused only when every failed check
+names one of its gates, the simulator reported no error but the testbench's
+FAIL line, the model counted no error and the line ended within its time
+limit. A row that names no gate fails the run.
 
 A top-level test of more than FULL_SIZE_PORTS ports needs far more memory in
 the simulator than the others (8 to 16 GB at C(8,8,8)), so it runs alone: the
@@ -98,24 +104,85 @@ def parse_list(path, select):
     return tests
 
 
+GATE = r"[a-z0-9_]+\.[a-z0-9_]+"
+KNOWN_ROW = re.compile(rf"(\S+) gate=({GATE}(?:,{GATE})*) +(\S.*)")
+CHECK_FAILED = re.compile(r"^check failed at cycle \d+(?: gate (\S+))?: (.*)$", re.M)
+
+
 def read_known(path):
-    known = {}
-    if path and os.path.exists(path):
-        with open(path) as handle:
-            for raw in handle:
-                line = raw.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
+    known, errors = {}, []
+    if not path:
+        return known, errors
+    if not os.path.exists(path):
+        return known, [f"missing known-issues file {path}"]
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("#"):
+                continue
+            row = KNOWN_ROW.fullmatch(line)
+            if not row:
+                errors.append(f"{path}:{number}: no gate=RESULT.field and reason: {line[:80]}")
+            elif row.group(1) in known:
+                errors.append(f"{path}:{number}: {row.group(1)} listed twice")
+            else:
+                known[row.group(1)] = row.group(2).split(",")
+    return known, errors
 
 
-def tally(name, ok, known, passed, failed, known_failed):
-    if ok:
+def failed_gates(text, code, name):
+    """The gates whose checks failed, and what else went wrong, if anything."""
+    if code == "timeout":
+        return set(), "time-out"
+    if code < 0:
+        return set(), f"ended by signal {-code}"
+    test = re.escape(name.split(".")[0])
+    if not re.search(rf"^FAIL {test}: ", text, re.M):
+        return set(), "no FAIL line from the testbench"
+    errors = re.search(r"^model errors: (\d+)$", text, re.M)
+    if not errors:
+        return set(), "no count of model errors"
+    if int(errors.group(1)):
+        return set(), f"{errors.group(1)} model errors"
+    for report in re.finditer(os.environ["FLO_SIM_ERROR"] + ".*", text, re.M):
+        if not re.search(rf"FAIL {test}: ", report.group(0)):
+            return set(), f"error report: {report.group(0)[:160]}"
+    gates = set()
+    for gate, reason in CHECK_FAILED.findall(text):
+        if not gate:
+            return gates, f"check without a gate: {reason[:160]}"
+        result, field = gate.split(".", 1)
+        if not re.search(rf"^RESULT {re.escape(result)} .*\b{re.escape(field)}=", text, re.M):
+            return gates, f"gate {gate} has no RESULT line"
+        gates.add(gate)
+    if not gates:
+        return gates, "no failed check"
+    return gates, ""
+
+
+def verdict(outcome, known):
+    """pass, known or FAIL, and for a listed line that fails otherwise, why."""
+    name = outcome["name"]
+    if outcome["ok"]:
+        return "pass", ""
+    if name not in known:
+        return "FAIL", ""
+    if outcome["problem"]:
+        return "FAIL", outcome["problem"]
+    outside = sorted(outcome["gates"] - set(known[name]))
+    if outside:
+        return "FAIL", f"failed gate {', '.join(outside)} is not listed"
+    return "known", ""
+
+
+def tally(outcome, known, passed, failed, known_failed):
+    name = outcome["name"]
+    status, _ = verdict(outcome, known)
+    if status == "pass":
         passed.append(name)
         if name in known:
             print(f"      {name} is listed as a known issue but passed")
-    elif name in known:
+    elif status == "known":
         known_failed.append(name)
     else:
         failed.append(name)
@@ -212,12 +279,24 @@ def run_alone(test, build):
         text = handle.read()
     passed = code == 0 and passed_in(text, test["name"], test["top"])
     results = re.findall(r"^RESULT .*$", text, re.M)
-    reason = ""
+    reason, gates, problem = "", set(), ""
     if not passed:
         body = text.split("\n", 1)[1] if "\n" in text else ""
         failures = re.findall(r"^FAIL .*$", body, re.M) or re.findall(r"^.*[Ee]rror.*$", body, re.M)
         reason = failures[0][:200] if failures else f"exit {code}, no PASS line"
-    return test["name"], bool(passed), reason, results, seconds, cpu, peak_gb, log
+        if code == "timeout":
+            reason = f"time-out after {seconds:.0f} s"
+        gates, problem = failed_gates(body, code, test["name"])
+    return {
+        "name": test["name"],
+        "ok": bool(passed),
+        "reason": reason,
+        "gates": gates,
+        "problem": problem,
+        "results": results,
+        "usage": f"{seconds:.0f} s, {cpu:.0f} s cpu, {peak_gb:.1f} GB",
+        "log": log,
+    }
 
 
 def main():
@@ -230,7 +309,7 @@ def main():
     parser.add_argument("--times", help="wall time of each line, to start the longest first")
     args = parser.parse_args()
 
-    for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM", "FLO_SIM_RANDOM"):
+    for key in ("FLO_SIM", "FLO_SIM_SEED", "FLO_SIM_PARAM", "FLO_SIM_RANDOM", "FLO_SIM_ERROR"):
         if key not in os.environ:
             sys.exit(f"{key} is not set; run through make")
 
@@ -241,20 +320,29 @@ def main():
         tests += parse_list(path, args.select)
     if not tests:
         sys.exit("no tests selected")
-    known = read_known(args.known)
+    known, errors = read_known(args.known)
+    if errors:
+        print("\n".join(errors))
+        sys.exit("the known-issues file must name a gate on every row")
 
     failed, known_failed, passed = [], [], []
 
     def report(outcome):
-        name, ok, reason, results, seconds, cpu, peak_gb, log = outcome
-        status = "pass" if ok else ("known" if name in known else "FAIL")
-        usage = f"{seconds:.0f} s, {cpu:.0f} s cpu, {peak_gb:.1f} GB"
-        print(f"{status:5} {name} ({usage})" + ("" if ok else f": {reason}"), flush=True)
-        for line in results:
+        name = outcome["name"]
+        status, why = verdict(outcome, known)
+        line = f"{status:5} {name} ({outcome['usage']})"
+        if status == "known":
+            line += f": gate {', '.join(sorted(outcome['gates']))}"
+        if status != "pass":
+            line += f": {outcome['reason']}"
+        print(line, flush=True)
+        if why:
+            print(f"      listed for gate {', '.join(known[name])}, but {why}")
+        for line in outcome["results"]:
             print(f"      {line}")
-        tally(name, ok, known, passed, failed, known_failed)
-        if not ok and name not in known:
-            print(f"      log: {log}")
+        tally(outcome, known, passed, failed, known_failed)
+        if name in failed:
+            print(f"      log: {outcome['log']}")
 
     # lines missing from the times file start first
     times = read_times(args.times)
