@@ -89,7 +89,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit 78876e8 ran `.ci/run` on the eight cores of the development machine alone in about 10 minutes (607 s) and passed every target: lint, elab, coverage (95.0% of lines, 493 of 519, 93.3% of branches, 823 of 882, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 130 test lines, of which 121 passed and the nine listed known issues failed as listed. Only documents changed after that run. CI has not been timed on two cores since commit 439d111 (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit 78876e8 ran `.ci/run` on the eight cores of the development machine alone in about 10 minutes (607 s) and passed every target: lint, elab, coverage (95.0% of lines, 493 of 519, 93.3% of branches, 823 of 882, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 130 test lines, of which 121 passed and the nine listed known issues failed, excused then by their names alone. The runner now excuses a listed line only when every failed check names a gate of its row in `dv/tests/known_issues.txt`, no assertion fired, the model counted no error and the line ended by its own `FAIL` line within its time limit (`dv/tests/README.rst`, Known issues), and the nine listed `ci` lines fail that way. After that run only documents, the testbench's gate names and the runner changed. CI has not been timed on two cores since commit 439d111 (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
