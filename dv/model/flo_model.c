@@ -18,6 +18,8 @@ extern "C" {
 #define PAUSE_LAG 4
 #define PAUSE_SLACK 2
 #define MAX_PAYLOAD 120
+#define HIST_BINS 16
+#define HIST_BIN_CYCLES 8
 #define HISTORY 16
 #define MAX_GENERATORS 512
 #define MAX_SPECIAL 64
@@ -111,7 +113,10 @@ enum {
     COUNT_FLOW_UPSTREAM,
     COUNT_FLOW_INSIDE,
     COUNT_BASELINE_PAIR,
-    COUNT_PAUSE_SEEN
+    COUNT_PAUSE_SEEN,
+    COUNT_LAT_BIN,
+    COUNT_LAT_BIN_LOW,
+    COUNT_LAT_BIN_HIGH
 };
 
 typedef struct {
@@ -283,6 +288,10 @@ static struct {
 
     /* latency */
     long lat_max[MAX_CLASSES], lat_min[MAX_CLASSES], lat_cells[MAX_CLASSES];
+    /* the histogram registers' bins, of every unicast cell and multicast copy sent, with the
+       shortest and longest latency that fell in each */
+    long lat_bin[MAX_CLASSES][HIST_BINS];
+    long lat_bin_low[MAX_CLASSES][HIST_BINS], lat_bin_high[MAX_CLASSES][HIST_BINS];
     double lat_sum[MAX_CLASSES];
     oq_fifo_t oq[MAX_PORTS * MAX_CLASSES];
     int oq_free[MAX_PORTS];
@@ -296,6 +305,7 @@ static struct {
     long errors;
     char first_error[512];
     int verbose;
+    int fixed_len[MAX_CLASSES];
 } m;
 
 #define FLOW_SAMPLE_CYCLES 250
@@ -430,6 +440,7 @@ static int32_t cell_new(int src, int dst, int cls, int kind)
     uint64_t h = rng_next();
     h &= ~(HDR_DEST_MASK | (1ull << HDR_MC_BIT) | (3ull << HDR_CLASS_LSB) | (0x7Full << HDR_LEN_LSB));
     uint64_t len = 1 + (uint64_t)rng_below(MAX_PAYLOAD);
+    if (cls >= 0 && cls < MAX_CLASSES && m.fixed_len[cls]) len = (uint64_t)m.fixed_len[cls];
     uint64_t dest = (uint64_t)dst;
     uint64_t cls_field = (uint64_t)cls;
     uint64_t mc = 0;
@@ -688,6 +699,16 @@ static void oq_cycle(void)
             break;
         }
     }
+}
+
+/* latency from the first beat in to the first beat offered, binned as the histogram registers */
+static void hist_count(int cls, long latency)
+{
+    int bin = latency / HIST_BIN_CYCLES < HIST_BINS - 1 ? (int)(latency / HIST_BIN_CYCLES) : HIST_BINS - 1;
+    if (bin < 0) bin = 0;
+    if (m.lat_bin[cls][bin] == 0 || latency < m.lat_bin_low[cls][bin]) m.lat_bin_low[cls][bin] = latency;
+    if (m.lat_bin[cls][bin] == 0 || latency > m.lat_bin_high[cls][bin]) m.lat_bin_high[cls][bin] = latency;
+    m.lat_bin[cls][bin]++;
 }
 
 /* ingress outcome of one accepted beat, from the framing and header rules */
@@ -1132,6 +1153,7 @@ static void deliver(int port, const uint32_t *beat0, const uint32_t *beat1)
     }
     m.delivered_total++;
     m.cells_out[port * m.classes + c->cls]++;
+    hist_count(c->cls, m.port[port].out_offer - c->start);
     if (c->multicast) {
         m.mc_copies++;
         if (in_window()) m.delivered_mc_pair[port * m.classes + c->cls]++;
@@ -1368,6 +1390,12 @@ void flo_model_set_gaps(double probability) { m.gap_prob = probability; }
 
 void flo_model_clear_traffic(void) { m.ngen = 0; }
 
+/* every new cell of class cls carries this LEN, or a random one for 0 */
+void flo_model_set_len(int cls, int len)
+{
+    if (cls >= 0 && cls < MAX_CLASSES) m.fixed_len[cls] = len;
+}
+
 /* a generator at every source (src < 0) or one; starts and stops are cycles, stop < 0 runs for ever */
 void flo_model_add_bernoulli(int src, double load, double imbalance, int class_low, int class_high, double burst,
                              int start, int stop)
@@ -1491,6 +1519,7 @@ void flo_model_clear_latency(void)
         m.oq_max[p] = 0;
         m.oq_sum[p] = 0;
         m.oq_cells[p] = 0;
+        for (int b = 0; b < HIST_BINS; b++) m.lat_bin[p][b] = 0;
     }
 }
 
@@ -1563,6 +1592,9 @@ long long flo_model_count(int what, int index)
     case COUNT_FLOW_INSIDE: return m.flow[index].count;
     case COUNT_BASELINE_PAIR: return m.baseline_valid ? m.baseline_pair[index] : 0;
     case COUNT_PAUSE_SEEN: return m.pause_seen[index];
+    case COUNT_LAT_BIN: return m.lat_bin[index / HIST_BINS][index % HIST_BINS];
+    case COUNT_LAT_BIN_LOW: return m.lat_bin_low[index / HIST_BINS][index % HIST_BINS];
+    case COUNT_LAT_BIN_HIGH: return m.lat_bin_high[index / HIST_BINS][index % HIST_BINS];
     default: return 0;
     }
 }

@@ -45,7 +45,10 @@ package flo_tb_pkg;
     COUNT_FLOW_UPSTREAM,
     COUNT_FLOW_INSIDE,
     COUNT_BASELINE_PAIR,
-    COUNT_PAUSE_SEEN
+    COUNT_PAUSE_SEEN,
+    COUNT_LAT_BIN,
+    COUNT_LAT_BIN_LOW,
+    COUNT_LAT_BIN_HIGH
   } count_e;
 
   // cell kinds, in the order of the C model
@@ -74,6 +77,10 @@ package flo_tb_pkg;
   import "DPI-C" function void flo_model_set_lag(input int lag);
   import "DPI-C" function void flo_model_set_gaps(input real probability);
   import "DPI-C" function void flo_model_clear_traffic();
+  import "DPI-C" function void flo_model_set_len(
+    input int cls,
+    input int len
+  );
   import "DPI-C" function void flo_model_add_bernoulli(
     input int  src,
     input real load,
