@@ -1995,6 +1995,7 @@ module flo_tb #(
 
   `include "flo_tb_mut.svh"
   `include "flo_tb_iso.svh"
+  `include "flo_tb_egress.svh"
   // the ecc tests reach into the rtl hierarchy, which a netlist does not keep
 `ifndef FLO_NETLIST
   `include "flo_tb_ecc.svh"
@@ -2080,6 +2081,9 @@ module flo_tb #(
       "reset_all_ports": test_reset_all_ports();
       "reset_quiet": test_reset_quiet();
       "multicast_reserve": test_multicast_reserve();
+      "strict_backpressure": test_strict_backpressure();
+      "dwrr_small_quantum": test_dwrr_small_quantum();
+      "latency_bins": test_latency_bins();
       default: test_iso(test_name);
     endcase
     finish_test();
