@@ -49,6 +49,14 @@ module flo_egress #(
   localparam [ROOM_W-1:0] ROOM_LIMIT = OUT_CELLS_INT[ROOM_W-1:0];
   localparam [PEND_W-1:0] PEND_LIMIT = SLACK_INT[PEND_W-1:0];
   localparam [CLASS_W-1:0] LAST_CLASS = LAST_CLASS_INT[CLASS_W-1:0];
+  // a refill adds k quanta, k a power of two from 1 to 2^(REFILL_STEPS-1)
+  localparam REFILL_STEPS = 8;
+  localparam SHIFT_W = $clog2(REFILL_STEPS);
+  localparam RAISE_W = QUANTUM_W + REFILL_STEPS;
+  localparam RANK_W = $clog2(REFILL_STEPS + 2);
+  localparam integer RANK_NEVER_INT = REFILL_STEPS + 1;
+  localparam [RANK_W-1:0] RANK_POSITIVE = {RANK_W{1'b0}};
+  localparam [RANK_W-1:0] RANK_NEVER = RANK_NEVER_INT[RANK_W-1:0];
 
   input wire clk;
   input wire rst;
@@ -85,14 +93,15 @@ module flo_egress #(
   output wire [MOD_PORTS-1:0] flush_drop_vld;
   output wire [MOD_PORTS*CLASS_W-1:0] flush_drop_class;
 
-  reg                  phase_reg;
-  reg  [  STAMP_W-1:0] cycle_reg;
+  reg                       phase_reg;
+  reg  [       STAMP_W-1:0] cycle_reg;
+  reg  [BULK*QUANTUM_W-1:0] quantum_reg;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MOD_PORTS-1:0] cell_load;
-  wire [MOD_PORTS-1:0] cell_discard;
-  wire [MOD_PORTS-1:0] cell_poison;
+  wire [     MOD_PORTS-1:0] cell_load;
+  wire [     MOD_PORTS-1:0] cell_discard;
+  wire [     MOD_PORTS-1:0] cell_poison;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // slot phase and the cycle count that ingress stamps are taken from
@@ -106,8 +115,41 @@ module flo_egress #(
     end
   end
 
+  // The quanta are sampled once per slot, at the end of its write cycle, so
+  // the ranks taken in the read cycle and the refill of the next write cycle
+  // use the same values.
+  always @(posedge clk) begin
+    if (rst || (phase_reg == PHASE_WRITE)) begin
+      quantum_reg <= quantum[CLASSES*QUANTUM_W-1:QUANTUM_W];
+    end
+  end
+
+  // rank of a bulk class in a write cycle: RANK_POSITIVE for a positive
+  // deficit, e + 1 when 2^e quanta are the fewest that make it positive,
+  // RANK_NEVER when no refill does
+  function [RANK_W-1:0] rank_of;
+    input signed [DEFICIT_W-1:0] deficit;
+    input [QUANTUM_W-1:0] quantum_value;
+    integer step;
+    reg signed [RAISE_W-1:0] raised;
+    begin
+      rank_of = RANK_NEVER;
+      for (step = REFILL_STEPS - 1; step >= 0; step = step - 1) begin
+        raised = {{(RAISE_W - DEFICIT_W) {deficit[DEFICIT_W-1]}}, deficit} +
+            $signed({{(RAISE_W - QUANTUM_W) {1'b0}}, quantum_value} << step);
+        if (raised > 0) begin
+          rank_of = step[RANK_W-1:0] + 1'b1;
+        end
+      end
+      if (deficit > 0) begin
+        rank_of = RANK_POSITIVE;
+      end
+    end
+  endfunction
+
   genvar port;
   genvar class_index;
+  genvar other;
   generate
     for (port = 0; port < MOD_PORTS; port = port + 1) begin : g_port
       wire [       CLASSES-1:0] queued;
@@ -223,31 +265,35 @@ module flo_egress #(
       assign m_axis_tlast[port] = out_beat_reg;
 
       // scheduler
-      wire [          CLASSES-1:0] eligible;
-      wire [          CLASSES-1:0] positive;
-      wire [          CLASSES-1:0] boosted;
-      wire [          CLASSES-1:0] pend_ok;
-      wire [CLASSES*DEFICIT_W-1:0] boosted_deficit;
-      wire [          CLASS_W-1:0] start;
-      // the picks are used by index only
+      wire [     CLASSES-1:0] eligible;
+      wire [     CLASSES-1:0] pend_ok;
+      wire [     CLASSES-1:0] leading;
+      wire [ BULK*RANK_W-1:0] rank_next;
+      wire [BULK*CLASSES-1:0] ahead_next;
+      wire [     CLASS_W-1:0] start;
+      // the flush pick is used by index only
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [          CLASSES-1:0] pick_positive;
-      wire [          CLASS_W-1:0] pick_positive_idx;
-      wire                         any_positive;
-      wire [          CLASSES-1:0] pick_boosted;
-      wire [          CLASS_W-1:0] pick_boosted_idx;
-      wire                         any_boosted;
-      wire [          CLASSES-1:0] flush_pick;
+      wire [     CLASSES-1:0] flush_pick;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [          CLASS_W-1:0] flush_pick_idx;
-      wire                         flush_any;
-      wire                         serve;
-      wire [          CLASS_W-1:0] serve_class;
-      wire                         serve_bulk;
-      wire                         refill;
-      wire                         drop;
-      wire [          CLASS_W-1:0] drop_class;
-      wire                         room_ok;
+      wire [     CLASSES-1:0] owner_pick;
+      wire [     CLASS_W-1:0] owner_pick_idx;
+      wire                    owner_any;
+      wire [     CLASS_W-1:0] flush_pick_idx;
+      wire                    flush_any;
+      reg  [      RANK_W-1:0] owner_rank;
+      wire                    owner_ok;
+      wire                    serve;
+      wire [     CLASS_W-1:0] serve_class;
+      wire                    serve_bulk;
+      wire                    refill;
+      wire                    raise;
+      wire [     SHIFT_W-1:0] raise_shift;
+      wire                    drop;
+      wire [     CLASS_W-1:0] drop_class;
+      wire                    room_ok;
+
+      reg  [ BULK*RANK_W-1:0] rank_reg;
+      reg  [BULK*CLASSES-1:0] ahead_reg;
 
       assign room_ok = room_reg < ROOM_LIMIT;
 
@@ -263,24 +309,47 @@ module flo_egress #(
         // cycle as gone, or a single class could not run at line rate
         assign pend_ok[class_index] = (pend < PEND_LIMIT) ||
             ((pend == PEND_LIMIT) && first_accept && (out_class_reg == CLASS_ID));
-        assign eligible[class_index] = queued[class_index] && !pause_reg[class_index] &&
-            pend_ok[class_index] && room_ok;
+        assign eligible[class_index] = queued[class_index] && !pause_reg[class_index];
 
         if (class_index == 0) begin : g_strict
-          assign positive[0] = 1'b0;
-          assign boosted[0] = 1'b0;
-          assign boosted_deficit[DEFICIT_W-1:0] = {DEFICIT_W{1'b0}};
+          assign leading[0] = 1'b0;
         end else begin : g_bulk
           wire signed [DEFICIT_W-1:0] deficit;
-          wire signed [DEFICIT_W-1:0] refilled;
+          wire signed [DEFICIT_W-1:0] upcoming;
+          wire        [QUANTUM_W-1:0] slot_quantum;
+          wire        [   RANK_W-1:0] slot_rank;
+          wire        [   RANK_W-1:0] zero_rank;
+          wire        [  CLASSES-1:0] ahead;
 
           assign deficit = deficit_reg[(class_index-1)*DEFICIT_W+:DEFICIT_W];
-          assign refilled = deficit + $signed(
-              {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum[class_index*QUANTUM_W+:QUANTUM_W]}
-          );
-          assign positive[class_index] = eligible[class_index] && (deficit > 0);
-          assign boosted[class_index] = eligible[class_index] && (refilled > 0);
-          assign boosted_deficit[class_index*DEFICIT_W+:DEFICIT_W] = refilled;
+          assign upcoming = queued[class_index] ? deficit : {DEFICIT_W{1'b0}};
+          assign slot_quantum = quantum_reg[(class_index-1)*QUANTUM_W+:QUANTUM_W];
+
+          // A read cycle ranks the deficit that the next write cycle will
+          // see, so that cycle only compares ranks. In reset every deficit
+          // is zero and the quanta are being sampled.
+          assign slot_rank = rank_of(upcoming, slot_quantum);
+          assign zero_rank = rank_of({DEFICIT_W{1'b0}}, quantum[class_index*QUANTUM_W+:QUANTUM_W]);
+          assign rank_next[(class_index-1)*RANK_W+:RANK_W] = rst ? zero_rank : slot_rank;
+
+          for (other = 0; other < CLASSES; other = other + 1) begin : g_ahead
+            if (other == 0 || other == class_index) begin : g_none
+              assign ahead_next[(class_index-1)*CLASSES+other] = 1'b0;
+            end else begin : g_rank
+              assign ahead_next[(class_index-1)*CLASSES+other] =
+                  rank_next[(other-1)*RANK_W+:RANK_W] < rank_next[(class_index-1)*RANK_W+:RANK_W];
+            end
+          end
+
+          assign ahead = ahead_reg[(class_index-1)*CLASSES+:CLASSES];
+          assign leading[class_index] = eligible[class_index] && !(|(eligible & ahead));
+        end
+      end
+
+      always @(posedge clk) begin
+        if (rst || !write_cycle) begin
+          rank_reg  <= rank_next;
+          ahead_reg <= ahead_next;
         end
       end
 
@@ -288,22 +357,12 @@ module flo_egress #(
 
       flo_rr_pick #(
           .WIDTH(CLASSES)
-      ) positive_pick (
-          .req    (positive),
+      ) owner_pick_class (
+          .req    (leading),
           .start  (start),
-          .gnt    (pick_positive),
-          .gnt_idx(pick_positive_idx),
-          .any    (any_positive)
-      );
-
-      flo_rr_pick #(
-          .WIDTH(CLASSES)
-      ) boosted_pick (
-          .req    (boosted),
-          .start  (start),
-          .gnt    (pick_boosted),
-          .gnt_idx(pick_boosted_idx),
-          .any    (any_boosted)
+          .gnt    (owner_pick),
+          .gnt_idx(owner_pick_idx),
+          .any    (owner_any)
       );
 
       flo_rr_pick #(
@@ -316,14 +375,25 @@ module flo_egress #(
           .any    (flush_any)
       );
 
-      // the quantum is added and a class served in the same slot, so a
-      // refill round costs no slot
-      assign refill = write_cycle && !flush[port] && !eligible[0] && !any_positive &&
-          (|eligible[CLASSES-1:1]);
-      assign serve_bulk = !eligible[0] && (any_positive || any_boosted);
-      assign serve = write_cycle && !flush[port] && (eligible[0] || serve_bulk);
-      assign serve_class = eligible[0] ? {CLASS_W{1'b0}} :
-          any_positive ? pick_positive_idx : pick_boosted_idx;
+      always @* begin : owner_rank_select
+        integer bulk_index;
+        owner_rank = {RANK_W{1'b0}};
+        for (bulk_index = 1; bulk_index < CLASSES; bulk_index = bulk_index + 1) begin
+          owner_rank = owner_rank |
+              ({RANK_W{owner_pick[bulk_index]}} & rank_reg[(bulk_index-1)*RANK_W+:RANK_W]);
+        end
+      end
+
+      // Eligibility alone names the owner of the slot. The pending limit and
+      // the room only decide whether it goes now, and while they hold it the
+      // port waits with the round-robin state untouched.
+      assign owner_ok = room_ok && (eligible[0] ? pend_ok[0] : |(owner_pick & pend_ok));
+      assign serve = write_cycle && !flush[port] && (eligible[0] || owner_any) && owner_ok;
+      assign serve_class = eligible[0] ? {CLASS_W{1'b0}} : owner_pick_idx;
+      assign serve_bulk = serve && !eligible[0];
+      assign refill = serve_bulk && (owner_rank != RANK_POSITIVE);
+      assign raise = refill && (owner_rank != RANK_NEVER);
+      assign raise_shift = owner_rank[SHIFT_W-1:0] - 1'b1;
       assign drop = write_cycle && flush[port] && flush_any;
       assign drop_class = flush_pick_idx;
 
@@ -331,16 +401,25 @@ module flo_egress #(
       assign deq_class[port*CLASS_W+:CLASS_W] = flush[port] ? drop_class : serve_class;
       assign deq_drop[port] = flush[port];
 
+      // deficits change only with a dequeue, apart from the clear of an
+      // empty class
       always @* begin : deficit_update
         integer bulk_index;
         reg signed [DEFICIT_W-1:0] value;
+        reg [QUANTUM_W-1:0] quantum_value;
+        reg [DEFICIT_W-1:0] raised;
         deficit_next = deficit_reg;
         for (bulk_index = 1; bulk_index < CLASSES; bulk_index = bulk_index + 1) begin
           value = deficit_reg[(bulk_index-1)*DEFICIT_W+:DEFICIT_W];
-          if (refill && eligible[bulk_index]) begin
-            value = boosted_deficit[bulk_index*DEFICIT_W+:DEFICIT_W];
+          quantum_value = quantum_reg[(bulk_index-1)*QUANTUM_W+:QUANTUM_W];
+          // no eligible class is raised past its own fewest quanta, so the
+          // raise stays below 2^(DEFICIT_W-1)
+          raised = {{(DEFICIT_W - QUANTUM_W) {1'b0}}, quantum_value} << raise_shift;
+          if (raise && eligible[bulk_index]) begin
+            value = value + $signed(raised);
           end
-          if (serve && serve_bulk && (serve_class == bulk_index[CLASS_W-1:0])) begin
+          if (serve_bulk && (owner_rank != RANK_NEVER) &&
+              (serve_class == bulk_index[CLASS_W-1:0])) begin
             value = value - $signed({{(DEFICIT_W - LEN_W) {1'b0}},
                                      head_len[(port*CLASSES+bulk_index)*LEN_W+:LEN_W]});
           end
@@ -379,7 +458,7 @@ module flo_egress #(
           room_reg        <= room_next;
           deficit_reg     <= deficit_next;
           flush_empty_reg <= !(|queued) && (room_reg == {1'b0, out_vld_reg});
-          if (serve && serve_bulk) begin
+          if (serve_bulk) begin
             last_reg <= serve_class;
           end
         end
