@@ -120,10 +120,18 @@ module tb_egress #(
   int write_cycles = 0;
   int first_latency = -1;
 
-  // dwrr reference, checked in the exact phase
+  // dwrr reference of port 0, checked in the exact phases, which start with
+  // the port empty and have neither poison nor flush
   bit exact = 1'b0;
   int ref_deficit[CLASSES];
   int ref_last = CLASSES - 1;
+  int ref_room = 0;
+  int ref_pend[CLASSES];
+  logic [CLASSES*QUANTUM_W-1:0] ref_quantum;
+
+  // strict priority on every port
+  int class0_passed = 0;
+  int begun_class[CLASSES];
 
   // stimulus knobs
   real arrival_rate = 0.0;
@@ -133,6 +141,8 @@ module tb_egress #(
   logic [MOD_PORTS*CLASSES-1:0] pause_force = '0;
   int class_mask = (1 << CLASSES) - 1;
   int arrival_budget = -1;
+  int fixed_len = 0;
+  int refill_quanta[2] = '{60, 1};
 
   function automatic real uniform();
     return real'($urandom() % 1000000) / 1000000.0;
@@ -152,7 +162,7 @@ module tb_egress #(
     Item item = new();
     item.id = next_id++;
     item.class_id = class_id;
-    item.len = 1 + int'($urandom() % MAX_PAYLOAD);
+    item.len = (fixed_len > 0) ? fixed_len : 1 + int'($urandom() % MAX_PAYLOAD);
     item.stamp = int'($urandom() % (1 << STAMP_W));
     item.poison = uniform() < poison_rate;
     for (int word = 0; word < 2 * BEAT_WORDS; word++)
@@ -174,31 +184,85 @@ module tb_egress #(
       first_taken[port]   = 1'b0;
       offer_stalled[port] = 1'b0;
     end
-    for (int class_id = 0; class_id < CLASSES; class_id++) ref_deficit[class_id] = 0;
+    clear_reference();
+    clear_counts();
     ref_last = CLASSES - 1;
+    ref_quantum = quantum;
   endfunction
 
-  // the class the deficit rules pick on one port, or -1
-  function automatic int reference_pick(input int port);
-    bit eligible  [CLASSES];
-    int pick = -1;
+  // Owner of the slot on one port by the DWRR rules, or -1. The kind is 0 for
+  // a positive deficit, the number of quanta k of a refill, or -1 when no
+  // eligible class has a quantum and the deficit is kept.
+  function automatic int reference_owner(input int port, output int kind);
+    bit eligible[CLASSES];
+    kind = 0;
     for (int class_id = 0; class_id < CLASSES; class_id++) begin
-      eligible[class_id] = waiting[port][class_id].size() != 0 && !pause[port*CLASSES+class_id];
+      eligible[class_id] = waiting[port][class_id].size() != 0 &&
+          !pause_before[port*CLASSES+class_id];
     end
     if (eligible[0]) return 0;
     for (int step = 1; step <= CLASSES; step++) begin
       int class_id = (ref_last + step) % CLASSES;
       if (class_id != 0 && eligible[class_id] && ref_deficit[class_id] > 0) return class_id;
     end
-    for (int class_id = 1; class_id < CLASSES; class_id++) begin
-      if (eligible[class_id]) ref_deficit[class_id] += int'(quantum[class_id*QUANTUM_W+:QUANTUM_W]);
+    for (int quanta = 1; quanta <= 128; quanta *= 2) begin
+      for (int step = 1; step <= CLASSES; step++) begin
+        int class_id = (ref_last + step) % CLASSES;
+        int raise = quanta * int'(ref_quantum[class_id*QUANTUM_W+:QUANTUM_W]);
+        if (class_id != 0 && eligible[class_id] && ref_deficit[class_id] + raise > 0) begin
+          kind = quanta;
+          return class_id;
+        end
+      end
     end
+    kind = -1;
     for (int step = 1; step <= CLASSES; step++) begin
       int class_id = (ref_last + step) % CLASSES;
-      if (class_id != 0 && eligible[class_id] && ref_deficit[class_id] > 0) return class_id;
+      if (class_id != 0 && eligible[class_id]) return class_id;
     end
-    return pick;
+    return -1;
   endfunction
+
+  // the dequeue of port 0 against the reference, and the reference's update
+  task automatic check_reference();
+    int kind;
+    int owner = reference_owner(0, kind);
+    int offered = int'(m_axis_tdata[HDR_CLASS_LSB+:HDR_CLASS_W]);
+    bit first_accept = m_axis_tvalid[0] && !m_axis_tlast[0] && m_axis_tready[0];
+    bit go = 1'b0;
+    if (owner >= 0) begin
+      go = ref_room < 3 && (ref_pend[owner] < PAUSE_SLACK ||
+                            (ref_pend[owner] == PAUSE_SLACK && first_accept && offered == owner));
+    end
+    check(deq_vld[0] == go, $sformatf(
+          "dwrr: dequeue %0b, reference owner %0d, go %0b", deq_vld[0], owner, go));
+    if (deq_vld[0])
+      check(int'(deq_class[CLASS_W-1:0]) == owner, $sformatf(
+            "dwrr: class %0d, reference %0d", deq_class[CLASS_W-1:0], owner));
+    if (go && owner > 0) begin
+      if (kind > 0) begin
+        for (int class_id = 1; class_id < CLASSES; class_id++) begin
+          if (waiting[0][class_id].size() != 0 && !pause_before[class_id])
+            ref_deficit[class_id] += kind * int'(ref_quantum[class_id*QUANTUM_W+:QUANTUM_W]);
+        end
+      end
+      if (kind >= 0) ref_deficit[owner] -= waiting[0][owner][0].len;
+    end
+  endtask
+
+  // room and per-class cells not yet begun on port 0, exact without discards
+  task automatic count_port0();
+    if (deq_vld[0] && !deq_drop[0]) begin
+      ref_room++;
+      ref_pend[int'(deq_class[CLASS_W-1:0])]++;
+    end
+    if (m_axis_tvalid[0] && m_axis_tready[0]) begin
+      if (m_axis_tlast[0]) ref_room--;
+      else ref_pend[int'(m_axis_tdata[HDR_CLASS_LSB+:HDR_CLASS_W])]--;
+    end
+    if (deq_vld[0] && !deq_drop[0] && deq_class[CLASS_W-1:0] != 0)
+      ref_last = int'(deq_class[CLASS_W-1:0]);
+  endtask
 
   task automatic observe();
     for (int port = 0; port < MOD_PORTS; port++) begin
@@ -209,19 +273,14 @@ module tb_egress #(
         for (int bulk = 1; bulk < CLASSES; bulk++) begin
           if (waiting[port][bulk].size() == 0) ref_deficit[bulk] = 0;
         end
+        if (phase_write) check_reference();
       end
-      if (exact && port == 0 && phase_write) begin
-        ref_class = reference_pick(port);
-        check(deq_vld[port] == (ref_class >= 0), $sformatf(
-              "dwrr: dequeue %0b, reference class %0d", deq_vld[port], ref_class));
-        if (deq_vld[port])
-          check(class_id == ref_class, $sformatf(
-                "dwrr: class %0d, reference %0d", class_id, ref_class));
-        if (ref_class > 0) begin
-          ref_deficit[ref_class] -= waiting[port][ref_class][0].len;
-          ref_last = ref_class;
-        end
-      end
+      if (port == 0) count_port0();
+
+      // no bulk class is dequeued while class 0 is eligible
+      if (deq_vld[port] && !deq_drop[port] && class_id != 0 &&
+          waiting[port][0].size() != 0 && !pause_before[port*CLASSES])
+        class0_passed++;
       if (port == 0 && phase_write) write_cycles++;
 
       // dequeue
@@ -256,6 +315,7 @@ module tb_egress #(
         if (by_id.exists(id)) begin
           Item item = by_id[id];
           if (first_latency < 0) first_latency = int'(cycle - item.arrive_cycle);
+          if (port == 0) begun_class[item.class_id]++;
           check(cell_out_vld[port], $sformatf("port %0d: no cell_out event", port));
           check(
               cell_out_latency[port*STAMP_W+:STAMP_W] == STAMP_W'(stamp_count - item.stamp[STAMP_W-1:0]),
@@ -323,6 +383,7 @@ module tb_egress #(
     end
     flush_before = flush;
     pause_before = pause;
+    if (phase_write) ref_quantum = quantum;
   endtask
 
   // inputs for the next cycle
@@ -427,6 +488,7 @@ module tb_egress #(
       end
     end
     flush_discards += left_flush;
+    clear_counts();
     check(poison_events == poison_deq, $sformatf(
           "%s: %0d poison events for %0d poisoned cells", name, poison_events, poison_deq));
     check(flush_events == deq_drops + flush_discards, $sformatf(
@@ -522,6 +584,113 @@ module tb_egress #(
     end
     drain("dwrr");
 
+    // class 0 beside class 1 under long output stalls, every port
+    class_mask = 3;
+    arrival_rate = 0.1;
+    ready_rate = 0.0;
+    class0_passed = 0;
+    clear_reference();
+    exact = 1'b1;
+    run(300);
+    clear_tally();
+    ready_rate = 0.05;
+    run(3000);
+    exact = 1'b0;
+    $display("RESULT egress_class0_stalls class0=%0d class1=%0d bulk_before_class0=%0d",
+             begun_class[0], begun_class[1], class0_passed);
+    check(class0_passed == 0, "a class-1 cell dequeued while class 0 was eligible");
+    drain("class 0 under stalls");
+
+    // one class of 120-byte cells with a quantum of 60, then of 1
+    class_mask = 2;
+    fixed_len  = MAX_PAYLOAD;
+    foreach (refill_quanta[index]) begin
+      int start_out;
+      set_quantum(1, refill_quanta[index]);
+      clear_reference();
+      exact = 1'b1;
+      arrival_rate = 1.0;
+      run(40);
+      start_out = port_cells[0];
+      run(600);
+      exact = 1'b0;
+      $display("RESULT egress_refill quantum=%0d len=%0d cells=%0d slots=%0d",
+               refill_quanta[index], fixed_len, port_cells[0] - start_out, 300);
+      check(port_cells[0] - start_out >= 299, $sformatf(
+            "quantum %0d below the length idles slots", refill_quanta[index]));
+      drain("refill");
+    end
+    fixed_len = 0;
+
+    // quanta below the lengths, every bulk class backlogged
+    for (int class_id = 1; class_id < CLASSES; class_id++)
+    set_quantum(class_id, 15 << (class_id - 1));
+    class_mask = (1 << CLASSES) - 2;
+    clear_reference();
+    exact = 1'b1;
+    arrival_rate = 1.0;
+    run(40);
+    clear_tally();
+    begin
+      int start_out;
+      longint bytes_all;
+      int quantum_all;
+      start_out   = port_cells[0];
+      bytes_all   = 0;
+      quantum_all = 0;
+      run(3000);
+      exact = 1'b0;
+      $display("RESULT egress_small_quanta cells=%0d slots=%0d", port_cells[0] - start_out, 1500);
+      check(port_cells[0] - start_out >= 1499, "small quanta idle slots");
+      for (int class_id = 1; class_id < CLASSES; class_id++) begin
+        bytes_all += bytes_class[class_id];
+        quantum_all += 15 << (class_id - 1);
+      end
+      for (int class_id = 1; class_id < CLASSES; class_id++) begin
+        real share;
+        real expected;
+        share = real'(bytes_class[class_id]) / real'(bytes_all);
+        expected = real'(15 << (class_id - 1)) / real'(quantum_all);
+        $display("RESULT egress_small_quanta class=%0d quantum=%0d share=%.4f expected=%.4f",
+                 class_id, 15 << (class_id - 1), share, expected);
+        check(share > 0.95 * expected && share < 1.05 * expected, $sformatf(
+              "class %0d byte share %.4f against %.4f", class_id, share, expected));
+      end
+    end
+    drain("small quanta");
+
+    // Quantum 0: no slot beside a class with a quantum, every slot without
+    // one. Deficits earned under the earlier quanta are spent in the first
+    // cycles, which are left out.
+    for (int class_id = 1; class_id < CLASSES - 1; class_id++) set_quantum(class_id, 0);
+    set_quantum(CLASSES - 1, 60);
+    class_mask = (1 << CLASSES) - 2;
+    clear_reference();
+    exact = 1'b1;
+    arrival_rate = 1.0;
+    run(40);
+    clear_tally();
+    run(1000);
+    begin
+      int zero_cells;
+      int start_out;
+      zero_cells = 0;
+      for (int class_id = 1; class_id < CLASSES - 1; class_id++)
+      zero_cells += cells_class[class_id];
+      $display("RESULT egress_zero_quantum beside=%0d", zero_cells);
+      check(zero_cells == 0, "a class of quantum 0 served beside a class with a quantum");
+      class_mask = (1 << (CLASSES - 1)) - 2;
+      run(40);
+      start_out = port_cells[0];
+      run(1000);
+      exact = 1'b0;
+      $display("RESULT egress_zero_quantum alone cells=%0d slots=%0d", port_cells[0] - start_out,
+               500);
+      check(CLASSES < 3 || port_cells[0] - start_out >= 499, "classes of quantum 0 idle slots");
+    end
+    drain("zero quantum");
+    for (int class_id = 1; class_id < CLASSES; class_id++) set_quantum(class_id, 200 * class_id);
+
     // random traffic, backpressure, poison and pause
     arrival_rate = 0.3;
     ready_rate   = 0.6;
@@ -571,7 +740,23 @@ module tb_egress #(
 
   function automatic void clear_reference();
     for (int class_id = 0; class_id < CLASSES; class_id++) ref_deficit[class_id] = 0;
-    ref_last = CLASSES - 1;
+  endfunction
+
+  function automatic void clear_counts();
+    ref_room = 0;
+    for (int class_id = 0; class_id < CLASSES; class_id++) ref_pend[class_id] = 0;
+  endfunction
+
+  task automatic set_quantum(input int class_id, input int value);
+    quantum[class_id*QUANTUM_W+:QUANTUM_W] <= QUANTUM_W'(value);
+  endtask
+
+  function automatic void clear_tally();
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      cells_class[class_id] = 0;
+      bytes_class[class_id] = 0;
+      begun_class[class_id] = 0;
+    end
   endfunction
 
   function automatic void reset_counts();

@@ -4,4 +4,5 @@
 -f rtl/egress/files.f
 dv/bind/flo_om_chk.sv
 dv/bind/flo_egress_chk.sv
+dv/bind/flo_egress_inv.sv
 dv/unit/om/tb_om_egress.sv
