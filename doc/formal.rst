@@ -136,36 +136,57 @@ for them the result follows from the condition and ``fv_im_queue``.
 Progress. In a CM output scheduler, a class-0 request that stays eligible (a
 cell waiting and room at its OM location) is picked within
 ``MODULES * (MOD_PORTS + 1)`` read cycles, which is six slots at C(2,2,2). The
-bound is reached, so it is exact. At the egress, a class-0 cell that is queued
-and not paused is dequeued within 11 cycles while ``tready`` is never low for
-more than two cycles in a row. The proof fixes that gap (``READY_GAP`` in
-``fv_egress``) at two, and 11 is ``2 * READY_GAP + 7``. A bound of 10 fails
-induction and was not reached from reset within 16 cycles, so 11 is an upper
-bound, not shown to be exact. It holds for every quantum and for any pause
-of the other classes, because class 0 is served at strict priority. While no
-class-0 cell is queued, a bulk class that is queued, not paused and has a
-positive deficit is dequeued before more than ``CLASSES - 2`` cells of other
-classes (two at four classes), whatever the quanta, lengths and ``tready``.
-A bound of one fails from reset within six cycles, so two is exact.
+bound is reached, so it is exact. At the egress, no cell of a bulk class is
+dequeued while class 0 is eligible, and a class-0 cell that is queued and not
+paused is dequeued within ``2 * READY_GAP + 7`` cycles while ``tready`` is
+never low for more than ``READY_GAP`` cycles in a row. The proof fixes that
+gap (``READY_GAP`` in ``fv_egress``) at two, which gives 11 cycles. The exact
+bound is lower and does not grow as this formula does. Run with the bound
+lowered, the job proves 7 cycles and fails from reset in 13 cycles with 6, and
+with the gap at 3 and 4 (depth 24 at 4) it proves 11 and 13 cycles and fails
+from reset in 17 and 19 cycles with 10 and 12. No formula of the gap was
+proved for every gap, so the proof and its twin keep ``2 * READY_GAP + 7``,
+which holds at the three gaps measured. Both results hold for every quantum
+and for any pause of the other classes, because eligibility alone makes class
+0 the owner of a slot, and while its pending limit or the room holds it the
+port waits. While no class-0 cell is queued, a bulk class that is queued, not
+paused and has a positive deficit is dequeued before more than ``CLASSES - 2``
+cells of other classes (two at four classes), whatever the quanta, lengths and
+``tready``. A bound of one fails from reset within six cycles, so two is
+exact.
 
-A bulk class that waits (queued, not paused and not dequeued) takes part in
-at most ``1 + floor((MAX_PAYLOAD - 1) / Q)`` refill rounds before it is
-dequeued, where Q is its quantum, because its deficit starts above
-``-MAX_PAYLOAD`` and a round in which it ends with a positive deficit is its
-last. The proof states this as a sum: the quantum added to the class while it
-waits never exceeds ``Q + MAX_PAYLOAD - 1``. Between two refills every bulk
-class d is dequeued at most ``Q(d)`` times, since each of its cells costs at
-least one byte of a deficit that a refill raises to at most ``Q(d)``. Both
-hold with class-0 traffic and any pause of the other classes, because a
-refill needs class 0 to be idle. They count rounds and cells, not cycles. A
-round in which the waiting class is held by its own pending limit, with
-cells already dequeued and not yet begun on the output, is not counted. The
-hold ends when ``tready`` takes the first beat of the oldest of those cells.
-Over R rounds at most ``(R + 1) * Q(d)`` cells of every other bulk class d
-therefore go first. A class whose quantum is at least ``MAX_PAYLOAD`` takes
-part in one round, so at most ``2 * Q(d)`` cells of each other bulk class
-precede it. A quantum of zero never raises the deficit, and its class is
-never served, so the quantum register of a class in use must not be zero.
+For a class of quantum Q, let D(Q) be the largest ``Q * 2^j``, j of 0 or more,
+that is at most Q or ``MAX_PAYLOAD - 1``, whichever is larger. D(Q) is Q for Q
+of 60 or more and at most 119 below. Every deficit lies between
+``1 - MAX_PAYLOAD`` and D(Q). A deficit falls below zero only by the ``LEN``
+of a cell served from a positive deficit. A refill by one quantum leaves at
+most Q. A refill by ``2^(j+1)`` quanta finds a deficit of at most
+``-Q * 2^j``, or ``2^j`` quanta would have been enough, so it leaves at most
+``Q * 2^j``, and that is at most ``MAX_PAYLOAD - 1`` because the deficit was
+above ``-MAX_PAYLOAD``. Both ends are reached from reset, the lower in 2
+cycles and D(Q) above Q in 6. A round is a slot in which an owner without a
+positive deficit is dequeued, after a refill or, for a class of quantum 0,
+with its deficit kept. A slot in which the pending limit or the room holds the
+owner is no round, because nothing changes until the owner goes. A write cycle
+in which some class is eligible, the room is free and no eligible class is at
+its pending limit always dequeues a cell, so a refill never costs a slot.
+
+A bulk class that waits (queued, not paused and not dequeued) takes part in at
+most ``1 + floor((MAX_PAYLOAD - 1) / Q)`` refills before it is dequeued,
+because each raises its deficit by at least Q from above ``-MAX_PAYLOAD`` and
+the refill that makes it positive is its last. The proof states this as a sum:
+the quanta added to the class while it waits never exceed
+``D(Q) + MAX_PAYLOAD - 1``. Between two rounds every bulk class d is dequeued
+at most D(Q(d)) times, since each of its cells costs at least one byte of a
+deficit that is at most D(Q(d)) when the round starts, and a class of quantum
+0 once. Both hold with class-0 traffic and any pause of the other classes,
+because a round needs class 0 to be idle. They count rounds and cells, not
+cycles. Over R rounds at most ``(R + 1) * D(Q(d))`` cells of every other bulk
+class d therefore go first. A class whose quantum is at least ``MAX_PAYLOAD``
+takes part in one refill, so at most ``2 * D(Q(d))`` cells of each other bulk
+class d precede it. A quantum of zero never raises the deficit, and its class
+gets a slot only when no eligible class has a nonzero quantum, so beside a
+class with a quantum it can wait without bound.
 
 In the dispatcher, a class-0 unicast queue is eligible in a slot when stage a
 finds it with a cell and credit for one cell (``cred1``) at a center module
@@ -196,12 +217,19 @@ which reached its 300 s limit in the eleventh of its 12 cycles and failed the
 target. Run again by itself under the same load, it passed in 68 s (59 s of
 CPU), which is the time given. The dispatcher's bounded job, whose harness
 has changed since, passed in 49 s (24 s of CPU) when run again by itself. The
-whole target therefore needs about five CPU-minutes. Each job has the time
+whole target therefore needs about twelve CPU-minutes, seven of them in the
+three egress jobs below. Each job has the time
 limit in its ``.sby`` file, at least five times its time alone, and a job
 that runs past it fails the target. In ``make ci`` a job's limit starts when
 it holds one of the job slots that the targets share, so its wall time is
 close to its CPU time. A bounded proof covers the given number of cycles from
 reset.
+
+The three egress rows were timed alone, one job at a time, on two cores. Each
+runs its base case and its induction side by side, in 99, 145 and 200 s of
+CPU time. The class-0 row also proves that no bulk cell is dequeued while
+class 0 is eligible, and the DWRR row that a write cycle in which every
+eligible class may go dequeues a cell.
 
 The last three rows were timed alone, one job at a time, on the same machine
 under a similar load. The class-0 job for any queue proves steps 0 to 30 and
@@ -217,9 +245,9 @@ one CM per queue          flo_im_disp    1, 2, 3       smtbmc yices     bounded,
 CM to OM credits, repair  flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    6 s     120 s
 OM location repaired      flo_cm_sched   1, 2, 4       smtbmc yices     cover, 24          pass    6 s     600 s
 class-0 service bound     flo_cm_sched   1, 2, 4       smtbmc yices     k-induction, 4     pass    6 s     120 s
-class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    82 s    900 s
-bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    78 s    900 s
-DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    29 s    900 s
+class-0 service bound     flo_egress     1, 10         smtbmc yices     k-induction, 16    pass    73 s    900 s
+bulk-class turn bound     flo_egress     1, 10, 11     smtbmc yices     k-induction, 16    pass    95 s    900 s
+DWRR rounds and shares    flo_egress     1, 10, 13     smtbmc yices     k-induction, 6     pass    176 s   900 s
 return delivery           flo_credit     1             smtbmc yices     k-induction, 20    pass    5 s     120 s
 tag FIFO order and count  flo_om_tag     1, 5          smtbmc yices     k-induction, 4     pass    8 s     120 s
 credits across resync     flo_im_credit  1, 2, 12      smtbmc bitwuzla  k-induction, 1     pass    67 s    900 s
@@ -427,8 +455,8 @@ Abstractions
     no copy of the input module is in j, and j gets no charge or grant and
     sends no return in that cycle.
 13. For the DWRR rounds and shares the watched bulk class is chosen as in 11,
-    and class-0 cells are free. The quanta are free and held after reset,
-    zero included.
+    and class-0 cells are free. The quanta are free, zero included, and held
+    from the first cycle on, because the egress samples them in reset.
 14. The fence harness drives ``flo_fence`` for both center modules and the
     ``flo_im_credit`` of one input module. Its charges follow 12, and a
     charge toward j comes at most ``CHARGE_LAG`` (8) cycles after the last
@@ -477,9 +505,11 @@ to a waiting request, and in the dispatcher the queue counts, the member FIFO
 counts, the per-CM load and the output modules of a grant in its last stage
 against the shadow. The egress room and per-class pending counts are tied to
 the cells in the output module, the two-cell buffer and the output register,
-and every DWRR deficit lies above ``-MAX_PAYLOAD`` and at most the class's
-quantum. For the DWRR rounds, the quantum added to the waiting class is at
-most its deficit plus ``MAX_PAYLOAD - 1`` (``h_credited``).
+every DWRR deficit lies above ``-MAX_PAYLOAD`` and at most D(Q), the sampled
+quanta equal the quanta, and in a write cycle the rank of every bulk class
+and the order of every pair of ranks are those of its deficit (``h_rank``,
+``h_ahead``). For the DWRR rounds, the quanta added to the waiting class are
+at most its deficit plus ``MAX_PAYLOAD - 1`` (``h_credited``).
 
 The dispatcher's induction also states what each grant in the matching
 pipeline will find when it is charged. Stage a reads the room flags in a
@@ -574,10 +604,15 @@ returns.
 The class-0 bound of the egress has its twin in
 ``flo_egress_inv``, with the longest run of ``tready`` low seen since reset
 in place of ``READY_GAP``, and the bulk-class bound has its twin there too,
-counted only while no class-0 cell is queued. ``a_bulk_rounds`` and
-``a_bulk_share`` of ``flo_egress_inv`` check the DWRR rounds and shares
-against the largest quantum seen since reset, because the quanta can be
-written at run time.
+counted only while no class-0 cell is queued. ``a_class0_first``,
+``a_bulk_rounds``, ``a_bulk_share`` and ``a_deficit_range`` of
+``flo_egress_inv`` check the priority and the DWRR bounds, with the larger of
+``MAX_PAYLOAD - 1`` and the largest quantum seen since the last reset cycle
+in place of D(Q), because the quanta can be written at run time. Beyond the
+proofs, ``a_owner`` and ``a_deficit_step`` follow the owner of every slot and
+every change of a deficit by the rules of the interface specification, so
+every test checks that a waiting owner holds its port and that no slot with
+an owner free to go is left idle.
 
 End-to-end order
 ----------------
@@ -700,10 +735,12 @@ bank's admission (``flo_im_adm``) and checks
 path are in no proof. End-to-end order and exactly-once delivery are checked
 in simulation against the reference model.
 
-The wait of a bulk class is bounded in refill rounds and cells, not in
-cycles. Class 0 can hold the bulk classes back without limit by design, so a
-bound in cycles for them also needs a limit on class-0 traffic, and with
-free quanta of up to 4,095 bytes it would run to thousands of cycles.
+The wait of a bulk class is bounded in refills and cells, not in cycles.
+Class 0 can hold the bulk classes back without limit by design, so a bound in
+cycles for them also needs a limit on class-0 traffic, and with free quanta
+of up to 4,095 bytes it would run to thousands of cycles. A class of quantum
+0 has no bound beside a class with a quantum. The exact class-0 bound of the
+egress was found at three values of ``READY_GAP`` only.
 
 The dispatcher's credit and one-CM invariants are proved without a bound only
 in ``make formal-induct``, and there without fence, repair or

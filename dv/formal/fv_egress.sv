@@ -11,7 +11,6 @@ module fv_egress #(
     input logic [MOD_PORTS-1:0] rd_poison,
     input logic [MOD_PORTS*CLASSES-1:0] pause,
     input logic [MOD_PORTS-1:0] m_axis_tready,
-    input logic [CLASSES*12-1:0] quantum_choice,
     input logic [MOD_PORTS*2-1:0] watch_choice
 );
 
@@ -28,16 +27,41 @@ module fv_egress #(
     write_cycle <= rst || !write_cycle;
   end
 
-  // quanta take any value in reset and hold it afterwards, and so does the
-  // bulk class watched at each port
+  // The quanta take any value in the first cycle and hold it, reset
+  // included, because the egress samples them in reset. The bulk class
+  // watched at each port is chosen in reset and held.
   logic [CLASSES*QUANTUM_W-1:0] quantum;
   logic [MOD_PORTS-1:0][CLASS_W-1:0] watch;
   always_ff @(posedge clk) begin
+    quantum <= quantum;
     if (rst) begin
-      quantum <= quantum_choice;
       for (int p = 0; p < MOD_PORTS; p++) watch[p] <= watch_choice[p*2+:CLASS_W];
     end
   end
+
+  // The largest deficit of a class of quantum Q: the largest Q * 2^j that is
+  // at most Q or MAX_PAYLOAD - 1. A raise by 2^(j+1) quanta needs a deficit
+  // of -Q * 2^j or less, which a cell of LEN Q * 2^j + 1 leaves.
+  function automatic int ceiling(input int quantum_value);
+    int limit;
+    int value;
+    limit = (quantum_value > MAX_PAYLOAD - 1) ? quantum_value : MAX_PAYLOAD - 1;
+    value = quantum_value;
+    for (int j = 0; j < 7; j++) begin
+      if (2 * value <= limit) value = 2 * value;
+    end
+    return value;
+  endfunction
+
+  // rank of a deficit: 0 when positive, e + 1 when 2^e quanta are the fewest
+  // that make it positive, 9 when none up to 128 does
+  function automatic int rank(input int deficit_value, input int quantum_value);
+    if (deficit_value > 0) return 0;
+    for (int e = 0; e < 8; e++) begin
+      if (deficit_value + (quantum_value << e) > 0) return e + 1;
+    end
+    return 9;
+  endfunction
 
   logic [MOD_PORTS-1:0] deq_vld;
   logic [MOD_PORTS*CLASS_W-1:0] deq_class;
@@ -138,8 +162,13 @@ module fv_egress #(
       if (rst) wait0[p] <= '0;
       else wait0[p] <= waiting ? wait0[p] + 1'b1 : '0;
     end
+    wire bulk_taken = |taken[p][CLASSES-1:1];
+    wire class0_eligible = head_vld[p*CLASSES] && !u_egress.g_port[p].pause_reg[0];
     always_comb begin
-      if (!rst) a_class0_wait : assert (wait0[p] <= 2 * READY_GAP + OM_LAT + 4);
+      if (!rst) begin
+        a_class0_wait : assert (wait0[p] <= 2 * READY_GAP + OM_LAT + 4);
+        a_class0_first : assert (!(bulk_taken && class0_eligible));
+      end
     end
   end
 `elsif BULK_TURN
@@ -163,8 +192,8 @@ module fv_egress #(
   end
 `else
   // quantum credited to the watched bulk class in the refill rounds it takes
-  // part in while it waits, and cells of each bulk class since the last refill
-  localparam int CREDIT_W = QUANTUM_W + 2;
+  // part in while it waits, and cells of each bulk class since the last round
+  localparam int CREDIT_W = QUANTUM_W + 9;
   localparam int SERVED_W = QUANTUM_W + 1;
   logic [MOD_PORTS-1:0][CREDIT_W-1:0] credited;
   logic [MOD_PORTS-1:0][CLASSES-1:0][SERVED_W-1:0] served;
@@ -174,19 +203,26 @@ module fv_egress #(
     wire [QUANTUM_W-1:0] quantum_w = quantum[w*QUANTUM_W+:QUANTUM_W];
     wire signed [DEFICIT_W-1:0] deficit_w =
         u_egress.g_port[p].deficit_reg[(w-1)*DEFICIT_W+:DEFICIT_W];
-    wire refill = u_egress.g_port[p].refill;
+    wire round = u_egress.g_port[p].refill;
+    wire [CREDIT_W-1:0] raise = CREDIT_W'(quantum_w) << u_egress.g_port[p].raise_shift;
     wire waiting = head_vld[p*CLASSES+w] && !u_egress.g_port[p].pause_reg[w] && !taken[p][w];
-    wire joined = refill && u_egress.g_port[p].eligible[w];
+    wire joined = u_egress.g_port[p].raise && u_egress.g_port[p].eligible[w];
+    wire [CLASSES-1:0] eligible = u_egress.g_port[p].eligible;
+    wire [CLASSES-1:0] pend_ok = u_egress.g_port[p].pend_ok;
 
     always_ff @(posedge clk) begin
       if (rst || !waiting) credited[p] <= '0;
-      else if (joined) credited[p] <= credited[p] + quantum_w;
+      else if (joined) credited[p] <= credited[p] + raise;
     end
 
     always_comb begin
       if (!rst) begin
-        a_bulk_rounds : assert (credited[p] <= quantum_w + MAX_PAYLOAD - 1);
+        a_bulk_rounds : assert (credited[p] <= ceiling(quantum_w) + MAX_PAYLOAD - 1);
         h_credited : assert ($signed({1'b0, credited[p]}) <= deficit_w + MAX_PAYLOAD - 1);
+        // a write cycle in which every eligible class could go dequeues a cell
+        if (write_cycle && |eligible && u_egress.g_port[p].room_ok && &(pend_ok | ~eligible)) begin
+          a_busy : assert (deq_vld[p]);
+        end
       end
     end
 
@@ -196,11 +232,13 @@ module fv_egress #(
           u_egress.g_port[p].deficit_reg[(c-1)*DEFICIT_W+:DEFICIT_W];
       wire [DEFICIT_W-1:0] left = deficit_c > 0 ? deficit_c : '0;
       always_ff @(posedge clk) begin
-        if (rst || refill) served[p][c] <= SERVED_W'(taken[p][c]);
+        if (rst || round) served[p][c] <= SERVED_W'(taken[p][c]);
         else served[p][c] <= served[p][c] + taken[p][c];
       end
       always_comb begin
-        if (!rst) a_bulk_share : assert (served[p][c] + left <= quantum_c);
+        // a class of quantum 0 takes one cell in a round without a raise
+        if (!rst)
+          a_bulk_share : assert (served[p][c] + left <= ceiling(quantum_c) + (quantum_c == 0));
       end
     end
   end
@@ -232,10 +270,25 @@ module fv_egress #(
     for (genvar c = 1; c < CLASSES; c++) begin : g_deficit
       wire signed [DEFICIT_W-1:0] deficit =
           u_egress.g_port[p].deficit_reg[(c-1)*DEFICIT_W+:DEFICIT_W];
-      wire signed [DEFICIT_W:0] quantum_c = {2'b00, quantum[c*QUANTUM_W+:QUANTUM_W]};
+      wire [QUANTUM_W-1:0] quantum_c = quantum[c*QUANTUM_W+:QUANTUM_W];
+      wire [3:0] rank_c = u_egress.g_port[p].rank_reg[(c-1)*4+:4];
+      wire [CLASSES-1:0] ahead_c = u_egress.g_port[p].ahead_reg[(c-1)*CLASSES+:CLASSES];
+      logic [CLASSES-1:0] ahead_rank;
+      always_comb begin
+        ahead_rank = '0;
+        for (int other = 1; other < CLASSES; other++) begin
+          ahead_rank[other] = u_egress.g_port[p].rank_reg[(other-1)*4+:4] < rank_c;
+        end
+      end
       always_comb begin
         if (!rst) begin
-          h_deficit : assert (deficit > -MAX_PAYLOAD && deficit <= quantum_c);
+          h_deficit : assert (deficit > -MAX_PAYLOAD && deficit <= ceiling(quantum_c));
+          h_quantum : assert (u_egress.quantum_reg[(c-1)*QUANTUM_W+:QUANTUM_W] == quantum_c);
+          // the ranks of a write cycle are those of its deficits
+          if (write_cycle) begin
+            h_rank : assert (rank_c == rank(deficit, quantum_c));
+            h_ahead : assert (ahead_c == ahead_rank);
+          end
         end
       end
     end
