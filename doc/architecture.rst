@@ -330,6 +330,44 @@ sends it as two AXI4-Stream beats. The read frees the bank cell and sends a
 return to CM j. A paused (port, class) is never started, and a cell already
 started finishes.
 
+The egress takes a cell in the write cycle of a slot, through ``deq_vld`` and
+``deq_class``, which reach the OM's tag FIFOs in the same cycle. The cell
+arrives three cycles later into a two-cell buffer in front of the output
+register. The scheduler of each port keeps:
+
+=================  ==========================================================
+Register           Contents
+=================  ==========================================================
+``deficit_reg``    signed deficit of each class of 1 or more
+``rank_reg``       per class of 1 or more, 0 for a positive deficit, e + 1
+                   when 2^e quanta are the fewest that make it positive, and
+                   9 when none up to 128 does
+``ahead_reg``      per pair of classes of 1 or more, whether the second has
+                   a lower rank than the first
+``last_reg``       the class of 1 or more served last
+``pend_reg``       per class, cells taken and not yet begun, at most
+                   ``PAUSE_SLACK``
+``room_reg``       cells taken and not yet sent, at most 3
+=================  ==========================================================
+
+The unit also keeps one copy of the quanta (``quantum_reg``), sampled at the
+end of every write cycle and in reset. A deficit changes only in a write
+cycle, apart from the clear of an empty class, so the read cycle before ranks
+the deficit that the write cycle will see under the sampled quanta. The write
+cycle drops every eligible class that has a higher rank than another eligible
+class, which leaves the eligible classes of the least rank, and picks the
+first of them in round-robin order after ``last_reg``. Class 0 overrides the
+pick whenever it is eligible. The owner's rank gives the refill: a raise of
+the sampled quantum shifted by e for every eligible class, nothing for a
+positive owner, and no change for rank 9, which an owner has only when no
+eligible class has a quantum. The pending count of the owner and the room
+then decide whether it is taken, and only a taken owner changes the deficits
+and ``last_reg``. No eligible class has a lower rank than the owner, so each
+raise is at most the class's own fewest quanta and fits the 14 bits of a
+deficit. The path to ``deq_vld`` runs from ``head_vld``, ``m_axis_tready``
+and the scheduler registers through the rank mask, the pick and the owner's
+pending limit, and no adder lies on it.
+
 Multicast
 ---------
 

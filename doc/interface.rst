@@ -182,22 +182,42 @@ Each output port sends a cell as two beats, the first with ``tlast`` low and
 the second with it high, under AXI4-Stream rules: once ``tvalid`` is
 asserted, the beat stays unchanged until accepted. Cells of one
 (source port, destination port, class) leave in the order they entered.
-Class 0 is served at strict priority over the others. Classes 1 to
-``CLASSES-1`` share the rest of the port by deficit weighted round robin on
-``LEN``, with a quantum per class (``QUANTUM`` registers):
-
-* each class p of 1 or more has a signed deficit, 0 after reset;
-* when class 0 has no eligible cell, the egress serves the eligible class
-  with a positive deficit that comes first in round-robin order after the
-  class it served last among classes 1 and up, and subtracts the cell's
-  ``LEN`` from that deficit;
-* when no eligible class has a positive deficit, the quantum is added to the
-  deficit of every eligible class, and a class is served in the same slot;
-* a class whose queue is empty has its deficit set to 0.
 
 A class is eligible on a port when it has a cell queued for that port and is
-not paused. Over a long busy period each backlogged class of 1 or more gets a
-share of the bytes left by class 0 in proportion to its quantum.
+not paused. Only the eligible classes decide which class owns the next slot
+of the port. Class 0 owns it whenever it is eligible, so it is served at
+strict priority over the others. Otherwise classes 1 to ``CLASSES-1`` share
+the port by deficit weighted round robin on ``LEN``, with a quantum per class
+(``QUANTUM`` registers):
+
+* each class p of 1 or more has a signed deficit, 0 after reset and set to 0
+  whenever its queue is empty;
+* the owner is the eligible class with a positive deficit that comes first in
+  round-robin order after the class served last among classes 1 and up, and
+  serving it subtracts the cell's ``LEN`` from its deficit;
+* when no eligible class has a positive deficit, the deficit of every
+  eligible class is raised by k times its quantum, where k is the smallest
+  power of two from 1 to 128 that makes at least one of them positive, and
+  the first of those in round-robin order owns the slot and is served in it;
+* when no eligible class has a positive deficit or a nonzero quantum, the
+  first eligible class in round-robin order owns the slot and is served with
+  its deficit unchanged.
+
+The egress holds at most ``PAUSE_SLACK`` (2) cells of a class that are taken
+from their queue and not yet begun on the output, and at most three cells of
+the port that are taken and not yet sent. When taking the owner would pass
+either limit, the port waits and no other class is taken. The refill, the
+subtraction and the round-robin order change only in the slot in which the
+owner is taken, so a waiting class is never passed over. No cell of another
+class is taken while a class-0 cell is eligible.
+
+A deficit falls below zero only by the ``LEN`` of a cell served from a
+positive deficit, so it is never below -119, and k = 128 always suffices for
+a quantum of 1 or more. A refill therefore never costs a slot. Every eligible
+class is raised by the same k, so over a long busy period each backlogged
+class of 1 or more gets a share of the bytes left by class 0 in proportion to
+its quantum. A class whose quantum is 0 gets a slot only when no eligible
+class has a nonzero quantum.
 
 ``pause[d,p]`` stops class p on port d only. Once it has been 1 for
 ``PAUSE_LAG`` (4) consecutive cycles, at most ``PAUSE_SLACK`` (2) further
