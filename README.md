@@ -231,7 +231,7 @@ minutes (`dv/tests/README.rst`).
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.0% of lines (493 of 519), 93.3% of branches (823 of 882), 32 of 32 cover points, 443 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 16 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles, the class-0 bound of a pinned queue to 32; by k-induction the egress class-0 service within 11 cycles, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refill rounds and at most Q(d) cells of a class between refills (`egress_round`), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
+| formal proofs at C(2,2,2), two classes (egress four) | 16 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles, the class-0 bound of a pinned queue to 32; by k-induction the egress class-0 service within 11 cycles with no bulk cell dequeued while class 0 is eligible, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refills, at most D(Q(d)) cells of a class between rounds and no idle slot while every eligible class may go (`egress_round`, D(Q) the largest Q * 2^j up to max(Q, 119)), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound of the interface specification, one other class-0 queue in the bank, C(2,2,2), URGENT_SLOTS at 1 | pinned queue: pass to 32 cycles, 55 s; any queue: steps 0 to 30 proved, step 31 undecided at a 1,800 s limit, stopped at 600 s in `make formal` (known issue) | | `make formal` (`im_disp_pinned`, `im_disp_free`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
 | fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
@@ -249,8 +249,10 @@ Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 the layout. Area includes the RAM macros. The rows of flo_im_disp, flo_cm,
 flo_om, flo_fence and flo_regs are of the RTL of commit a2a8ecc, with the
 exact class-0 correction, the grant budget per location, the link backlog
-levels and the per-location repair. The other rows are of the RTL of
-1052be4, whose units they match.
+levels and the per-location repair. The flo_egress row is of the RTL of
+commit 82dda81, with the owner rule of the egress and its refill by k quanta,
+and its worst path runs from `head_vld` to a deficit register. The other rows
+are of the RTL of 1052be4, whose units they match.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
@@ -261,7 +263,7 @@ levels and the per-location repair. The other rows are of the RTL of
 | flo_im_disp at m = 16 | -350 | 2,013,454 | 108,981 | 0 | 224,342 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
 | flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
 | flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
-| flo_egress | 41 | 85,632 | 25,601 | 0 | 13,313 | `make synth` |
+| flo_egress | 19 | 89,757 | 25,781 | 0 | 13,801 | `make synth SYN_TOP=flo_egress` |
 | flo_credit | 1,615 | 22,143 | 7,680 | 0 | 3,176 | `make synth SYN_TOP=flo_credit` |
 | flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
 | flo_stats | 2 | 618,450 | 72,800 | 0 | 84,478 | `make synth SYN_TOP=flo_stats` |
