@@ -690,6 +690,7 @@ module tb_egress #(
     end
     drain("zero quantum");
     for (int class_id = 1; class_id < CLASSES; class_id++) set_quantum(class_id, 200 * class_id);
+    class_mask   = (1 << CLASSES) - 1;
 
     // random traffic, backpressure, poison and pause
     arrival_rate = 0.3;
