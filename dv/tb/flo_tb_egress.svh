@@ -153,8 +153,11 @@
   // cell in every slot, and with +shares three classes share its bytes by their quanta.
   task automatic test_dwrr_small_quantum();
     int port = rng.below(PORTS);
+    int own = (port / MOD_PORTS) * MOD_PORTS;
+    int feed = ((port / MOD_PORTS + 1) % MODULES) * MOD_PORTS;
     int warm = warm_or(2000);
     bit shares = $test$plusargs("shares");
+    bit spread = $test$plusargs("spread");
     int quanta[$];
     int lengths[$];
     int phases;
@@ -187,10 +190,21 @@
         quantum_total += quantum;
       end
       if (shares) begin
-        flo_model_add_flow(port, port, 1, 1.0, cycle, -1);
-        flo_model_add_flow((port + 1) % PORTS, port, 2, 1.0, cycle, -1);
-        flo_model_add_flow((port + 2) % PORTS, port, 3, 1.0, cycle, -1);
-        flo_model_add_flow((port + 3) % PORTS, port, 3, 1.0, cycle, -1);
+        // Each class of the port's own input module comes from an input of
+        // its own, and class 3 from both inputs of another input module, so
+        // every class stays queued at the port. With +spread the feeds mix
+        // classes within each input module instead.
+        if (spread) begin
+          flo_model_add_flow(port, port, 1, 1.0, cycle, -1);
+          flo_model_add_flow((port + 1) % PORTS, port, 2, 1.0, cycle, -1);
+          flo_model_add_flow((port + 2) % PORTS, port, 3, 1.0, cycle, -1);
+          flo_model_add_flow((port + 3) % PORTS, port, 3, 1.0, cycle, -1);
+        end else begin
+          flo_model_add_flow(own, port, 1, 1.0, cycle, -1);
+          flo_model_add_flow(own + 1, port, 2, 1.0, cycle, -1);
+          flo_model_add_flow(feed, port, 3, 1.0, cycle, -1);
+          flo_model_add_flow(feed + 1, port, 3, 1.0, cycle, -1);
+        end
         what = "quanta 1, 3 and 60 with LEN 120, 40 and 100";
       end else begin
         flo_model_add_flow(port, port, 1, 1.0, cycle, -1);
@@ -198,8 +212,10 @@
         what = $sformatf("quantum %0d with LEN %0d", quanta[phase], lengths[phase]);
       end
       $display("dwrr_small_quantum: %s on port %0d, fed at line rate from %s", what, port,
-               shares ? $sformatf("port %0d in class 1, %0d in class 2, %0d and %0d in class 3", port,
+               spread ? $sformatf("port %0d in class 1, %0d in class 2, %0d and %0d in class 3", port,
                                   (port + 1) % PORTS, (port + 2) % PORTS, (port + 3) % PORTS) :
+               shares ? $sformatf("port %0d in class 1, %0d in class 2, %0d and %0d in class 3", own,
+                                  own + 1, feed, feed + 1) :
                         $sformatf("ports %0d and %0d in class 1", port, (port + 1) % PORTS));
       set_window(cycle + warm, cycle + warm + cycles);
       wait_cycles(warm + cycles);
@@ -227,7 +243,8 @@
         end
         $display("RESULT dwrr_small_quantum_shares worst_error=%.2f%% limit=5%%", worst * 100);
         check(worst <= 0.05, $sformatf(
-              "a byte share of port %0d is %.1f%% off its quantum's share", port, worst * 100));
+              "a byte share of port %0d is %.1f%% off its quantum's share", port, worst * 100),
+              "dwrr_small_quantum_shares.worst_error");
       end
       drain();
     end
