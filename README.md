@@ -181,50 +181,55 @@ minutes (`dv/tests/README.rst`).
 
 ### Reduced sizes
 
+A figure measured by `make test` is of the RTL of main (commit 920c4ba) unless its row names another commit, and a figure measured by `make test-long` names its RTL.
+
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
 | zero-load class-0 latency, C(4,4,4) | 25 cycles | 32 | `make test` (`zero_load_latency`) |
 | class-0 latency under bulk load, C(4,4,4), 2,000 cycles | 33 cycles | 96 | `make test` (`class0_latency.short`) |
 | zero-load class-0 latency, m = 2n | 25 cycles at C(4,8,4), and 24 to 25 over 29 cells at C(8,16,4) on 1052be4 (61 s, 6.0 GiB) | 32 | `make test` (`zero_load_latency.c484`), `make test-long` (`zero_load_latency.c8164`) |
-| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 29 cycles on a2a8ecc | 96 | `make test` (`class0_free_queue`) |
+| class-0 latency beside a class-3 backlog of the same bank, C(4,4,4), 3,000 cycles | 29 cycles on 920c4ba | 96 | `make test` (`class0_free_queue`) |
 | single flow at line rate | 1.000 | 1.000 | `make test` (`single_flow`) |
 | single flow at line rate, C(4,8,4) | 1.000 | 0.99 | `make test` (`single_flow.c484`) |
 | hot spot, three inputs of one input module sharing a port beside a line-rate flow to the same output module, C(4,4,4) | 1.000 and 1.000 of line rate | 0.99 | `make test` (`hot_spot`) |
 | flow beside a paused class of its port | 1.000 of line rate | 0.99 | `make test` (`pause_beside_flow`) |
-| pause isolation, C(4,4,4), 2 classes | 0.17% change | below 1% | `make test` (`pause_isolation.short`) |
-| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.221%, 0.247% and 0.183% worst change of rate on seeds 141, 142 and 143 (count change 0.664%, 0.415% and 0.914%) | below 1% | `make test-long` (`pause_flows.c444`, the other seeds in scratch lines) |
+| pause isolation, C(4,4,4), 2 classes | 0.347% change | below 1% | `make test` (`pause_isolation.short`) |
+| pause isolation flow by flow, C(4,4,4), 16,000 cycles | 0.221% worst change of rate on seed 141 on 920c4ba (count change 0.664%), and 0.247% and 0.183% on seeds 142 and 143 on bed3cc3 (count change 0.415% and 0.914%) | below 1% | `make test-long` (`pause_flows.c444`, the other seeds in scratch lines) |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 3,000 cycles | 1.567% worst pair change on the shipped RTL, 5 cells more with the pause and 5 fewer owed at the window end, below the window's resolution | below 1% | `make test-long` (`pause_isolation.c444`), listed below |
 | pause isolation pair by pair, C(4,4,4), 3 classes, 9,000 cycles | 0.115% worst pair change | below 1% | `make test-long` (`pause_isolation.c444.long`) |
 | pause isolation, hard placement, C(4,4,4) | 0.059% worst change of rate, 0.056% of count | below 1% | `make test-long` (`pause_flows.hard.c444`) |
-| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once, 9.760% with three and 42.713% with three and a multicast location, on a2a8ecc | below 1% | `make test` (`pause_parked.*`), listed below |
+| flow beside pairs parked from every input of one input module, C(4,4,4) | 0.000% change with one pair, with one pair fed by multicast and with one pair fed at line rate from every input at once, 9.760% with three and 42.713% with three and a multicast location, on 920c4ba | below 1% | `make test` (`pause_parked.*`), listed below |
 | flow of 0.5 beside eight pairs paused in turn during bursts from its input, C(4,4,4) | 0.000% change in class 2, in class 3 and with a multicast burst added, the bursts at the 0.5 of line rate that the flow leaves | below 1% | `make test` (`pause_in_turn`, `pause_in_turn.class3`, `pause_in_turn.multicast`) |
 | line-rate flow beside the multicast queues of every input of its input module, parked on every center module behind one paused member, C(4,4,4) | 0.000% change | below 1% | `make test` (`pause_spread`) |
 | flow beside a paused pair at its pool cap, from the same input and in the same class, C(4,4,4), four classes, lag 2 | 1.004 of offered | 0.99 | `make test` (`pool_cap_pause.lag2`) |
 | line-rate flow beside nine locations of its input and class, eight unicast and one multicast, each filled by a line-rate burst before it parked, C(4,4,4) | 85.7% change | below 1% | `make test` (`im_cap_pause`), listed below |
-| uniform load 0.95, steady windows, one seed each | 1.0009 at C(2,3,2) and 1.0014 at C(2,4,2), on a2a8ecc | 0.99 | `make test` (`uniform.c233`, `uniform.c242`) |
-| uniform load 0.95, C(2,2,2), two classes, the reference model's upstream scheduler (strict class order, destinations round robin), 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9955, 0.9968, 0.9922 and 0.9906, worst 0.9906, on a2a8ecc (0.9930, 0.9894, 0.9949 and 0.9935 on 1052be4) | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`) |
-| uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 0.9999, 0.9984 and 1.0010, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
+| uniform load 0.95, steady windows, one seed each | 1.0009 at C(2,3,2) and 1.0014 at C(2,4,2), on 920c4ba | 0.99 | `make test` (`uniform.c233`, `uniform.c242`) |
+| uniform load 0.95, C(2,2,2), two classes, the reference model's upstream scheduler (strict class order, destinations round robin), 20,000 cycles after 10,000 of warm-up, seeds 60, 1, 2 and 3 | 0.9955, 0.9968, 0.9922 and 0.9906, worst 0.9906, on a2a8ecc and again on 920c4ba (0.9930, 0.9894, 0.9949 and 0.9935 on 1052be4) | 0.99 | `make test` (`uniform.c222`), `make test-long` (`uniform.c222.s1` to `.s3`) |
+| uniform load 0.95, C(4,4,4), 8,000 cycles after 6,500 of warm-up, seeds 1, 2 and 3 | 1.0001, 0.9984 and 1.0009, on 920c4ba | 0.99 | `make test-long` (`uniform.s1` to `.s3`) |
 | uniform load 0.95, C(2,3,2) and C(2,4,2), seeds 1, 2 and 3 | 0.9986 to 1.0009 and 0.9987 to 0.9992, on the dispatcher before its class-0 retry | 0.99 | `make test-long` (`uniform.c233.s*`, `uniform.c242.s*`) |
 | uniform load 0.95, 100,000 cycles | 1.0001 at C(4,4,4), 0.9993 at C(2,2,2) | 0.99 | `make test-long` (`uniform.c444.long` on the dispatcher before its last change, `uniform.c222.long`) |
-| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (6,000 cycles measured after 35,000 cycles of warm-up at w = 0 and 0.25 and 19,000 above) | 0.9723, 0.9634, 0.9691, 0.9678, and 0.9611 at w = 1 with the slowest flow at 0.9547 of line rate (seeds 10 to 14) | 0.92, flow 0.99 at w = 1 | `make test-long` (`unbalanced.*.c444`), w = 1 listed below |
+| unbalanced traffic, C(4,4,4), w = 0, 0.25, 0.5, 0.75, 1, steady-state windows (6,000 cycles measured after 35,000 cycles of warm-up at w = 0 to 0.5 and 19,000 above) | 0.9710, 0.9688, 0.9708, 0.9671, and 0.9611 at w = 1 with the slowest flow at 0.9547 of line rate (seeds 10 to 14), on 920c4ba | 0.92, flow 0.99 at w = 1 | `make test-long` (`unbalanced.*.c444`), w = 1 listed below |
 | unbalanced traffic, C(4,4,4), two classes, w = 0.5, steady-state window | 0.9269 (seed 343) | 0.92 | `make test-long` (`unbalanced.w50.c444c2`) |
 | unbalanced traffic, w = 1, C(4,8,4) and C(4,5,4), 6,000 cycles after 19,000, four seeds each, on bed3cc3 | throughput 0.9822 to 0.9828 and 0.9646 to 0.9664, slowest flow 0.9773 and 0.9560 on the worst seed | 0.92, flow 0.99 | `make test-long` (`unbalanced.w100.c484`, `unbalanced.w100.c454`), listed below |
 | unbalanced traffic, C(4,4,4), 20,000 cycles, with the window of the time, on commit 953f0ec | 0.981, 0.971, 0.960, 0.954 (before the dispatcher's spread rule), 0.962 with the slowest flow at w = 1 at 0.959 | 0.92, flow 0.99 | `make test-long` (`unbalanced.*.c444.long`), listed below |
-| line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0, on a2a8ecc | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
-| permutation, every input one flow at 0.95 to its own output, a shift by one output module and a random permutation, four classes, steady windows | C(4,8,4): slowest flow 0.9990 and 0.9989; C(4,4,4): slowest flow 0.0000 (shift) and 0.0491 (random), on a2a8ecc | every flow 0.99 | `make test` (`permutation.*`), `make test-long` (their seeds), C(4,4,4) listed below |
-| DWRR byte shares | within 0.3% of the quantum shares | within 5% | `make test` (`dwrr_shares`) |
+| line-rate flows from every input module to its own port of one output module, C(4,4,4) and C(2,2,2) | slowest flow 0.500 of line rate in one class, 0.000 for class 1 beside class 0, on 920c4ba | 0.99 | `make test` (`om_fan_in`, `om_fan_in.c222`), listed below |
+| permutation, every input one flow at 0.95 to its own output, a shift by one output module and a random permutation, four classes, steady windows | C(4,8,4): slowest flow 0.9990 and 0.9989; C(4,4,4): slowest flow 0.0000 (shift) and 0.0491 (random), on 920c4ba | every flow 0.99 | `make test` (`permutation.*`), `make test-long` (their seeds), C(4,4,4) listed below |
+| DWRR byte shares | within 0.3% of the quantum shares, and within 0.1% at C(4,8,4) with three classes on 920c4ba | within 5% | `make test` (`dwrr_shares`), `make test-long` (`dwrr_shares.c484`) |
+| DWRR with quanta below `LEN`, C(2,2,2): class 1 alone with `LEN` 120 at quanta 60 and 1, and three classes at quanta 1, 3 and 60 with `LEN` 120, 40 and 100 | a cell in every slot (1.0000 of line rate in each case), byte shares within 1.12% of the quanta | 0.99, shares within 5% | `make test` (`dwrr_small_quantum`, `dwrr_small_quantum.shares`) |
+| class 1 beside a queued class 0 on a port whose `tready` stalls for 300 cycles and then rises one cycle in 20, C(2,2,2) with two classes and C(4,4,4) with four | no class-1 cell began while class-0 cells were queued for the port (238 and 65 class-0 cells began in the measured phase) | 0 | `make test` (`strict_backpressure.c222`, `strict_backpressure`) |
+| latency histogram of cells held by a pause for 65,566 cycles, unicast and multicast, C(2,2,2) | every held cell and copy in bin 15 (latencies 65,565 to 65,646 cycles), every other cell in its bin | | `make test` (`latency_bins`) |
 | multicast, every member one copy in order, commit while cells arrive | pass at C(2,2,2), C(4,4,4) and C(3,3,2) with three classes | | `make test` (`multicast*`), C(4,4,4) in `make test-long` |
 | multicast of one port at line rate to every port, C(4,4,4) | 1.000 of line rate, and 0.248 to 0.252 for each of four ports of one input module | 0.99 | `make test` (`multicast_rate`) |
-| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.997 of offered delivered | 0.97 | `make test` (`fence`) |
-| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.5201, 0.5136, 0.5345 and 0.5300 on seeds 144, 1, 2 and 3 at C(2,2,2) (fenced 0.496 to 0.500 of line rate), the unfenced run steady over 10,000 cycles from the request; at C(4,4,4) 0.7770, 0.7763 and 0.7652 on seeds 143, 1 and 2 (fenced 0.750 to 0.751 of line rate), each unfenced run steady over 10,000 cycles after 25,000 of warm-up, and 0.7678 on seed 3, whose unfenced run needed 40,000 | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444` and its `.s1` to `.s3`) |
+| fence mid-traffic, C(4,4,4) at 0.675 load | no loss or reordering, 0.999 of offered delivered | 0.97 | `make test` (`fence`) |
+| capacity after a fence, load 1.0, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.5210, 0.5348, 0.5296 and 0.5294 on seeds 144, 1, 2 and 3 at C(2,2,2) (fenced 0.4965 to 0.4995 of line rate), the unfenced run steady over 10,000 cycles from the request, and 0.7737 on seed 143 at C(4,4,4) (fenced 0.7494), its unfenced run steady over 10,000 cycles after 25,000 of warm-up, on 920c4ba; on earlier RTL 0.7763 and 0.7652 on seeds 1 and 2, and 0.7678 on seed 3, whose unfenced run needed 40,000 | 0.5 and 0.75 | `make test` (`fence_line_rate.c222`), `make test-long` (`fence_line_rate.c444` and its `.s1` to `.s3`) |
 | flush with a stalled or paused port | no flushed cell delivered, other ports unaffected | | `make test` (`flush*.c222`), `make test-long` (`flush*` at C(4,4,4)) |
 | single and double errors in data words of both beats at every stage | corrected or dropped, counted once per copy and stage, credits back to capacity, then line rate | | `make test` (`ecc_single`, `ecc_double.c222`, `ecc_multicast.c222`), `make test-long` (`ecc_double`, `ecc_multicast`) |
 | errors in control words, several reports in one cycle | every report counted | | `make test` (`ecc_control`, `ecc_same_cycle`) |
 | control double error on a link into or out of a center module, `AUTO_FENCE` set and clear, and the module last in service | pass at C(4,4,4): cell dropped and counted once, its charges reversed, nothing fenced, the flow served afterwards, every credit back | | `make test` (`ecc_auto_fence`) |
 | control double errors on IM-to-CM and CM-to-OM links, in a multicast cell and read from an IM bank, `AUTO_FENCE` set and clear, C(4,4,4) and C(2,2,2) | cell counted once, every other cell once and in order, the lost cell's flow served afterwards, credits back to capacity, nothing fenced | | `make test` (`contain_*.c222`), `make test-long` (`contain_*` at C(4,4,4)) |
 | lost return, also with `FENCE_REQ` written 0 during the repair, on a module already draining, held draining by a pause, and on the last module in service | the blamed module fenced and resynchronized, then back in service carrying traffic, no loss or reordering | | `make test` (`lost_return*.c222`, `fence_first_cycle.c222`), `make test-long` (the same at C(4,4,4)) |
-| lost OM-to-CM return repaired location by location, with `OM_LOC_CAP` at 0 and with the location's own pair paused, C(4,4,4) | repair done 94 cycles after the loss at cap 0 and 69 cycles after the pause ended, no cell lost or reordered, the flow then at 1.0000 of line rate, class-0 cells of the module's other queues at most 36 and 30 cycles during the repair, on a2a8ecc | class 0 96, flow 0.99 | `make test` (`repair_loc_cap0`, `repair_paused_pool`) |
-| level lanes unreadable (two-bit errors) over the window or over the whole run, uniform load 0.9, against the same seed without | no change of delivered cells, every cell once and in order, credits back to capacity, C(4,4,4) and C(2,2,2), on a2a8ecc | change within 0.2% | `make test` (`level_*.c222`), `make test-long` (`level_corrupt`, `level_max`) |
+| lost OM-to-CM return repaired location by location, with `OM_LOC_CAP` at 0 and with the location's own pair paused, C(4,4,4) | repair done 94 cycles after the loss at cap 0 and 69 cycles after the pause ended, no cell lost or reordered, the flow then at 1.0000 of line rate, class-0 cells of the module's other queues at most 36 and 30 cycles during the repair, on 920c4ba | class 0 96, flow 0.99 | `make test` (`repair_loc_cap0`, `repair_paused_pool`) |
+| level lanes unreadable (two-bit errors) over the window or over the whole run, uniform load 0.9, against the same seed without | no change of delivered cells, every cell once and in order, credits back to capacity, C(2,2,2) on 920c4ba and C(4,4,4) on a2a8ecc | change within 0.2% | `make test` (`level_*.c222`), `make test-long` (`level_corrupt`, `level_max`) |
 
 ### Checks
 
@@ -246,36 +251,41 @@ minutes (`dv/tests/README.rst`).
 
 Synthesis at the slow ASAP7 corner (RVT, SS) against `syn/flo.sdc` at
 384 MHz, each unit alone at default size. Slack is the synthesis estimate of
-the layout. Area includes the RAM macros. The rows of flo_im_disp, flo_cm,
-flo_om, flo_fence and flo_regs are of the RTL of commit a2a8ecc, with the
-exact class-0 correction, the grant budget per location, the link backlog
-levels and the per-location repair. The flo_egress row is of the RTL of
-commit 82dda81, with the owner rule of the egress and its refill by k quanta,
-and its worst path runs from `head_vld` to a deficit register. The other rows
-are of the RTL of 1052be4, whose units they match.
+the layout. Area includes the RAM macros. The flo_egress row is of the RTL of
+commit 920c4ba, and the rows of flo_ingress, flo_im_buf, flo_cm, flo_om,
+flo_credit and flo_stats of commit 77c52ac, whose units main has unchanged.
+The rows of flo_im_disp, flo_fence and flo_regs are of the RTL of commit
+a2a8ecc. Their files are unchanged on main, and the shared definitions
+differ only in the stamp and latency widths, which these units do not use.
 
 | Unit | Slack (ps) | Cells | Registers | Macros | Area (um2) | Measured by |
 |---|---|---|---|---|---|---|
-| flo_ingress | 186 | 74,512 | 16,609 | 128 | 40,573 | `make synth` |
-| flo_im_buf | 25 | 529,338 | 78,427 | 288 | 502,143 | `make synth` |
+| flo_ingress | 189 | 75,489 | 16,881 | 128 | 40,725 | `make synth SYN_TOP=flo_ingress` |
+| flo_im_buf | 18 | 533,312 | 78,555 | 288 | 502,536 | `make synth SYN_TOP=flo_im_buf` |
 | flo_im_disp | 49 | 1,248,993 | 84,780 | 0 | 140,964 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=8` |
 | flo_im_disp at m = 12 | 13 | 1,651,015 | 98,041 | 0 | 185,146 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=12` |
 | flo_im_disp at m = 16 | -350 | 2,013,454 | 108,981 | 0 | 224,342 | `make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16` |
-| flo_cm | 47 | 992,205 | 194,362 | 320 | 1,015,112 | `make synth SYN_TOP=flo_cm` |
-| flo_om | 1 | 316,654 | 56,396 | 320 | 529,313 | `make synth SYN_TOP=flo_om` |
-| flo_egress | 19 | 89,757 | 25,781 | 0 | 13,801 | `make synth SYN_TOP=flo_egress` |
+| flo_cm | 1 | 980,526 | 194,490 | 320 | 1,014,305 | `make synth SYN_TOP=flo_cm` |
+| flo_om | 6 | 317,122 | 56,524 | 320 | 529,385 | `make synth SYN_TOP=flo_om` |
+| flo_egress | 74 | 91,146 | 25,981 | 0 | 13,995 | `make synth SYN_TOP=flo_egress` |
 | flo_credit | 1,615 | 22,143 | 7,680 | 0 | 3,176 | `make synth SYN_TOP=flo_credit` |
 | flo_fence | 476 | 712 | 120 | 0 | 86 | `make synth SYN_TOP=flo_fence` |
-| flo_stats | 2 | 618,450 | 72,800 | 0 | 84,478 | `make synth SYN_TOP=flo_stats` |
-| flo_stats at C(4,4,4) | 63 | 109,836 | 19,312 | 0 | 15,344 | `make synth SYN_TOP=flo_stats SYN_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4"` |
+| flo_stats | 14 | 616,787 | 72,800 | 0 | 84,365 | `make synth SYN_TOP=flo_stats` |
+| flo_stats at C(4,4,4) | 10 | 109,706 | 19,312 | 0 | 15,343 | `make synth SYN_TOP=flo_stats SYN_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4"` |
 | flo_regs | 2 | 2,687 | 619 | 0 | 372 | `make synth SYN_TOP=flo_regs` |
-| flo_top at C(2,2,2), two classes, flat | 3 | 334,023 | 63,799 | 168 | 249,956 | `make gate-test` |
+| flo_top at C(2,2,2), two classes, flat | 19 | 338,144 | 64,239 | 168 | 250,537 | `make gate-test` |
 
-flo_stats alone at default size meets the clock with 2 ps to spare on the
-RTL of 1052be4, in 10.7 minutes and 4.0 GB beside a full-size simulation. The
-unit counts the ECC reports with one adder tree for each
-(port, class) counter and kind of error, 512 trees of 201 report bits each at
-default size. Synthesized alone as `flo_stats_ecc`, with the parameters that
+The worst paths of flo_cm and flo_om run from a register of the unit to a
+register of the same output or port: in flo_cm from the level block to a
+scheduler's room count, in flo_om from a port's load select to its error
+report. flo_egress's runs from `rd_stamp` through the 32-bit latency to its
+saturated register. A unit synthesized alone on eight shared cores took from
+1 s (flo_credit) to 3.2 minutes and 3.4 GB (flo_stats), and flo_cm 2.4
+minutes and 4.1 GB.
+
+flo_stats counts the ECC reports with one adder tree for each (port, class)
+counter and kind of error, 512 trees of 201 report bits each at default
+size. Synthesized alone as `flo_stats_ecc`, with the parameters that
 flo_stats gives it, the trees and their port and class matches measured:
 
 | Block | Slack (ps) | Cells | Registers | Area (um2) | Share of flo_stats |
@@ -285,94 +295,68 @@ flo_stats gives it, the trees and their port and class matches measured:
 
 Measured by `make synth SYN_TOP=flo_stats_ecc SYN_LISTS="rtl/common/files.f rtl/stats/files.f"`
 with `SYN_PARAMS="SOURCES=256 DOUBLE_SOURCES=192 SINGLE_FIRST=64 LOCAL_SOURCES=16 LOCAL_DOUBLE_SOURCES=8 LOCAL_SINGLE_FIRST=8"`
-at default size (3.1 minutes, 1.9 GB) and with `MOD_PORTS=4 CENTERS=4
-MODULES=4 SOURCES=64 DOUBLE_SOURCES=48 SINGLE_FIRST=16 LOCAL_SOURCES=8
-LOCAL_DOUBLE_SOURCES=4 LOCAL_SINGLE_FIRST=4` at C(4,4,4). From C(4,4,4) to
-default size the block grows 13.7 times in area. The trees dominate the
-unit's lint time:
-Verilator's `-Wall` lint of flo_stats at default size, as `make lint` runs
-it, took 64.9 s of processor time and 0.98 GB, and of `flo_stats_ecc` alone
-with the parameters above 52.4 s and 0.86 GB, without a warning in either.
+at default size and with `MOD_PORTS=4 CENTERS=4 MODULES=4 SOURCES=64
+DOUBLE_SOURCES=48 SINGLE_FIRST=16 LOCAL_SOURCES=8 LOCAL_DOUBLE_SOURCES=4
+LOCAL_SINGLE_FIRST=4` at C(4,4,4), on the RTL of 1052be4, whose ECC counting
+main has unchanged. The trees dominate the unit's lint time, about a minute
+of processor time and 1 GB in `make lint`.
 
 The rows measured by `make synth` come from its first level, where each unit
 is timed with the port budgets of `syn/flo.sdc`, the dequeue's split of the
 cycle between flo_egress and flo_om included.
 
 The whole design is synthesized in two levels, each repeated unit once and
-then the top level with those units as timing models (`tools/README.rst`).
-The models are written by OpenROAD's timer from each synthesized unit. The
-C(8,8,8) and C(4,4,4) tables below were measured with earlier models, built
-by a script of the team's own from the synthesis estimate, and have not been
-run with the new ones.
-At C(8,8,8) with four classes it missed the clock by 30 ps in flo_im_disp,
-on the path from the `cm_enable` input to a free-queue register of the
-candidate stage. The dispatcher now registers `cm_enable` at its input, and
-alone it meets the clock (the unit table above). In that run the flo_cm,
-flo_om, flo_egress, flo_ingress and flo_im_buf models were reused from an
-earlier build, on RTL older than the dispatcher's, and the dispatcher and
-the top level took 9.8 minutes and 7.4 GB at most. A run of `make synth` on
-the RTL of 1052be4 with the timer's models synthesized flo_ingress and flo_im_buf
-(the unit table above) and was stopped after 49 minutes, beside two layouts,
-while the timer was still writing the model of flo_im_buf after 38 minutes,
-with the dispatcher, flo_cm, flo_om and flo_egress still to come:
+then the top level with those units as timing models written by OpenROAD's
+timer (`tools/README.rst`). At C(2,2,2) with two classes it met the clock on
+the RTL of commit 920c4ba, in 3.7 minutes and 0.56 GB at most:
 
 | Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
-| flo_ingress | 8 | 150 | 75,078 | 16,561 | 128 | 40,631 |
-| flo_im_buf | 8 | 3 | 531,060 | 78,395 | 288 | 502,190 |
-| flo_im_disp | 8 | -30 | 915,078 | 79,771 | 0 | 104,909 |
-| flo_cm | 8 | 69 | 944,763 | 190,374 | 320 | 1,009,776 |
-| flo_om | 8 | 17 | 308,536 | 55,116 | 320 | 528,347 |
-| flo_egress | 8 | 41 | 85,632 | 25,601 | 0 | 13,313 |
-| top level, units as models | 1 | 5 | 635,234 | 75,875 | 0 | 17,678,166 |
-| whole design | | -30 | 23,516,362 | 3,642,419 | 8,448 | 17,678,166 |
-
-Measured by `make synth`. The top level's area includes the units' models,
-and its worst path runs from `rd_class` of a flo_om to its flo_egress.
-
-At C(2,2,2) with two classes it met the clock, with 0.44 GB at most:
-
-| Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
-|---|---|---|---|---|---|---|
-| flo_ingress | 2 | 581 | 21,082 | 4,835 | 32 | 10,461 |
-| flo_im_buf | 2 | 234 | 45,495 | 7,774 | 12 | 39,469 |
-| flo_im_disp | 2 | 566 | 9,353 | 1,487 | 0 | 1,175 |
-| flo_cm | 2 | 4 | 33,196 | 4,588 | 20 | 34,934 |
-| flo_om | 2 | 54 | 30,622 | 5,634 | 20 | 34,694 |
-| flo_egress | 2 | 22 | 20,591 | 6,333 | 0 | 3,211 |
-| top level, units as models | 1 | 9 | 18,997 | 3,664 | 0 | 2,593 |
-| whole design | | 4 | 339,663 | 64,966 | 168 | 250,480 |
+| flo_ingress | 2 | 513 | 21,376 | 4,919 | 32 | 10,510 |
+| flo_im_buf | 2 | 100 | 45,802 | 7,810 | 12 | 39,502 |
+| flo_im_disp | 2 | 552 | 11,926 | 1,658 | 0 | 1,472 |
+| flo_cm | 2 | 9 | 34,507 | 4,856 | 20 | 35,114 |
+| flo_om | 2 | 88 | 30,975 | 5,706 | 20 | 34,743 |
+| flo_egress | 2 | 5 | 20,663 | 6,367 | 0 | 3,223 |
+| top level, units as models | 1 | 5 | 22,585 | 4,220 | 0 | 257,524 |
+| whole design | | 5 | 353,071 | 66,852 | 168 | 252,146 |
 
 Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=2 CENTERS=2 MODULES=2 CLASSES=2"`.
-At C(4,4,4) with two classes it met the clock as well, in 3.9 minutes and
-1.3 GB at most:
+At C(4,4,4) with two classes it met the clock as well, in 15 minutes and
+1.8 GB at most, beside layouts:
 
 | Level | Instances | Slack (ps) | Cells | Registers | Macros | Area (um2) |
 |---|---|---|---|---|---|---|
-| flo_ingress | 4 | 309 | 38,399 | 8,678 | 64 | 20,416 |
-| flo_im_buf | 4 | 61 | 116,490 | 19,579 | 24 | 82,641 |
-| flo_im_disp | 4 | 45 | 53,108 | 6,751 | 0 | 6,477 |
-| flo_cm | 4 | 13 | 109,334 | 16,697 | 80 | 136,199 |
-| flo_om | 4 | 35 | 77,741 | 13,452 | 80 | 132,289 |
-| flo_egress | 4 | 1 | 41,098 | 12,649 | 0 | 6,413 |
-| top level, units as models | 1 | 3 | 65,058 | 11,356 | 0 | 8,923 |
-| whole design | | 1 | 1,809,714 | 322,580 | 992 | 1,546,662 |
+| flo_ingress | 4 | 338 | 38,988 | 8,838 | 64 | 20,507 |
+| flo_im_buf | 4 | 24 | 117,379 | 19,943 | 24 | 82,828 |
+| flo_im_disp | 4 | 15 | 73,017 | 7,773 | 0 | 8,766 |
+| flo_cm | 4 | 21 | 113,291 | 17,497 | 80 | 136,745 |
+| flo_om | 4 | 17 | 79,155 | 13,676 | 80 | 132,458 |
+| flo_egress | 4 | 64 | 41,113 | 12,701 | 0 | 6,423 |
+| top level, units as models | 1 | 5 | 84,161 | 14,770 | 0 | 1,597,528 |
+| whole design | | 5 | 1,935,909 | 336,482 | 992 | 1,562,441 |
 
 Measured by `make synth SYN_FULL_PARAMS="MOD_PORTS=4 CENTERS=4 MODULES=4 CLASSES=2"`.
 The top level's cells count each unit instance once, and the whole design
-counts the cells of every instance. At these two sizes the top level's area
-leaves out the units' models, which the C(8,8,8) row includes. At both sizes the top level's worst path
-runs from `s_apb_paddr` to `s_apb_prdata`, and flo_egress's from `quantum` to
-`deq_vld`.
+counts the cells of every instance. The top level's area includes the units'
+models, and the whole design's area counts each unit's own area in their
+place. At C(2,2,2) the top level's worst path runs inside flo_stats, from an
+event class register to a histogram count, and at C(4,4,4) from
+`s_apb_paddr` to `s_apb_prdata`.
+
+At C(8,8,8) with four classes the two levels have not run on the RTL of main
+(Known issues). The last complete run, with models built by a script of the
+team's own from the synthesis estimate, on RTL older than 1052be4, missed the
+clock by 30 ps in flo_im_disp, on a path from the `cm_enable` input that the
+dispatcher now registers.
 
 The netlist of the flat C(2,2,2) row passes the `multicast` test from X in
-the simulator with the kit's cell models (`make gate-test`, 2.6 minutes and
-1.7 GB with its synthesis). Every control output is known from the first
-cycle after reset on, which the top-level checker asserts. To show that this
-check is evaluated on the netlist, a copy of the checker was given an
-assertion that every control output is still unknown in the first cycle after
-reset, and it failed in that cycle. A second added assertion, that no control
-output is unknown while reset is held, passed.
+the simulator with the kit's cell models (`make gate-test`, 48 s and 2.0 GB
+with its synthesis, on the RTL of commit 920c4ba). Every control output is
+known from the first cycle after reset on, which the top-level checker
+asserts. To show that this check is evaluated on the netlist, a copy of the
+checker was once given an assertion that every control output is still
+unknown in the first cycle after reset, and it failed in that cycle.
 
 ### Layout
 
@@ -381,100 +365,49 @@ Layout with `make pnr`, one unit at a time at C(4,4,4) with two classes from
 of the routed netlist with `make equiv`. A layout passes when every net is
 routed, the router reports no DRC or antenna violation, no setup or hold
 slack is negative at either corner, and the final report counts no slew,
-load or fanout violation.
+load or fanout violation. The top level is not laid out (Known issues).
 
 The ports are timed against the virtual clock of `syn/flo.sdc` until the
 clock tree is built, and from then on against the clock's arrival at the
 unit's own flop with the middle arrival (`syn/port_clock.tcl`), at each
 corner. Neighbouring units sit on the same balanced tree, so their flops see
-the clock as this unit's flops do. Timing repair, hold included, follows
-global routing.
+the clock as this unit's flops do. One latency for both corners cannot
+serve, because the slow corner's tree is about 1.7 times the fast one's.
+Timing repair, hold included, follows global routing. Design repair aims a
+fifth inside the slew and load limits, and runs once more after that timing
+repair (`syn/repair_after_timing.tcl`), so the buffers it inserts are checked
+too. flo_im_buf, whose 24 RAMs each bring all 523 pins out on M4 along one
+edge, is placed with 10 um halos, 35% utilization and a density of 0.50.
 
-Design repair aims a fifth inside the slew and load limits, and runs once
-more after the timing repair that follows global routing
-(`syn/repair_after_timing.tcl`). Without that second pass the buffers that
-timing repair inserts were never checked, and 19 of their nets broke the
-320 ps slew limit in the routed flo_om by up to 168 ps. In the flo_om run
-below the second pass found 3 slew violations after timing repair (39 with
-the margin) and mended them, and the worst slew after detailed routing was
-21.6 ps inside the limit.
+| Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Time, memory | Make target |
+|---|---|---|---|---|---|---|---|---|---|
+| flo_ingress | 77c52ac | 156,420 | 565.8 / 754.1 | 35.3 / 21.1 | 0 | 0 / 0 | proved | 2.6 min, 1.3 GB | `make pnr equiv PNR_TOP=flo_ingress` |
+| flo_im_buf | 77c52ac | 752,025 | 429.2 / 756.5 | 34.9 / 15.1 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | 7.2 min, 3.0 GB | `make pnr equiv PNR_TOP=flo_im_buf` |
+| flo_im_disp | 77c52ac | 165,613 | 375.4 / 931.5 | 50.6 / 18.1 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | 2.9 min, 2.4 GB | `make pnr equiv PNR_TOP=flo_im_disp` |
+| flo_cm | 77c52ac | 761,601 | 320.5 / 964.7 | 19.4 / 10.5 | 0 | 0 / 0 | proved, x of the RTL as don't-care | 10.7 min, 3.7 GB | `make pnr equiv PNR_TOP=flo_cm` |
+| flo_om | 77c52ac | 688,698 | 325.7 / 704.5 | 24.4 / 18.3 | 0 | 0 / 0 | proved | 5.2 min, 3.1 GB | `make pnr equiv PNR_TOP=flo_om` |
+| flo_egress | 920c4ba | 107,412 | 230.3 / 513.6 | 36.2 / 17.4 | 0 | 0 / 0 | proved, x of the RTL as don't-care | 1.7 min, 1.1 GB | `make pnr equiv PNR_TOP=flo_egress` |
+| flo_credit | 77c52ac | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | 0.7 min, 0.4 GB | `make pnr equiv PNR_TOP=flo_credit` |
+| flo_fence | 77c52ac | 867 | 735.5 / 870.4 | 45.3 / 20.9 | 0 | 0 / 0 | proved | 0.6 min, 0.4 GB | `make pnr equiv PNR_TOP=flo_fence` |
+| flo_stats | 77c52ac | 144,046 | 622.6 / 1,257.1 | 21.5 / 18.8 | 0 | 0 / 0 | proved | 1.7 min, 1.3 GB | `make pnr equiv PNR_TOP=flo_stats` |
+| flo_regs | 77c52ac | 3,745 | 318.9 / 669.6 | 43.8 / 20.2 | 0 | 0 / 0 | proved | 0.6 min, 0.4 GB | `make pnr equiv PNR_TOP=flo_regs` |
 
-| Unit | RTL | Cells, fill included | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Slew / cap violations | Equivalence | Make target |
-|---|---|---|---|---|---|---|---|---|
-| flo_ingress | 1052be4 | 155,020 | 628.7 / 769.2 | 39.9 / 18.8 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_ingress` |
-| flo_im_buf | 1052be4 | 756,118 | 433.7 / 760.9 | 30.5 / 18.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_buf` |
-| flo_im_disp | 1052be4 | 141,953 | 448.1 / 916.8 | 50.4 / 19.7 | 0 | 0 / 0 | proved in two jobs, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_im_disp` |
-| flo_cm | 1052be4 | 754,973 | 345.6 / 1,065.1 | 6.5 / 18.1 | 0 | 0 / 0 | proved, x of the RTL as don't-care | `make pnr equiv PNR_TOP=flo_cm` |
-| flo_om | 1052be4 | 683,790 | 399.1 / 732.7 | 6.5 / 10.0 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_om` |
-| flo_egress | 1052be4 | 107,380 | 99.3 / 427.0 | 39.3 / 18.7 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_egress` |
-| flo_credit | 1052be4 | 8,237 | 1,290.0 / 1,540.1 | 27.1 / 22.9 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_credit` |
-| flo_fence | 1052be4 | 831 | 682.5 / 843.6 | 46.6 / 20.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_fence` |
-| flo_stats | 1052be4 | 145,826 | 624.1 / 1,252.8 | 30.4 / 18.6 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_stats` |
-| flo_regs | 1052be4 | 3,419 | 294.0 / 659.6 | 44.1 / 21.4 | 0 | 0 / 0 | proved | `make pnr equiv PNR_TOP=flo_regs` |
-
-The RTL column names the commit whose RTL was laid out.
-flo_ingress, flo_im_buf, flo_cm, flo_om and flo_stats were laid out again on
-it, after the module numbers of the first four became input ports and
-flo_stats changed its ECC counting. flo_cm gave the same figures as before, because its
-input stages take their number from a constant inside the unit. Antenna
-counts were 0 in every row. flo_egress and flo_regs were laid out before the
-second design repair pass, and the other rows with it.
-Every row was laid out with the current port timing. Each "proved" is one
-equivalence job of the routed netlist against the RTL (at most 75 s and
-1.3 GB in the rows laid out before the second pass). The references of
-flo_cm, flo_im_buf and flo_im_disp hold undefined values (reads past the end
-of arrays of other than 2^n entries, which no test has shown the design to issue), so
-their proofs let such a value of the RTL be any value, and the netlist
-agrees wherever the RTL's value is defined (`tools/README.rst`).
+The RTL column names the commit that was laid out. Every unit other than
+flo_egress has the same RTL on main as at commit 77c52ac, and flo_egress the
+same as at commit 920c4ba. No ECO or metal change was applied to any row.
+Antenna counts were 0 in every row. Each run is the whole of `make pnr
+equiv` for its unit, synthesis included, two units at a time with four
+threads each on the eight cores of the development machine beside small
+simulations. Each "proved" is one equivalence job of the routed netlist
+against the RTL. The references of flo_cm, flo_im_buf, flo_im_disp and
+flo_egress hold undefined values (reads past the end of arrays of other than
+2^n entries, or an undefined default of a multiplexer that the unit never
+selects), so their proofs let such a value of the RTL be any value, and the
+netlist agrees wherever the RTL's value is defined (`tools/README.rst`).
 flo_im_buf and flo_im_disp are proved in two jobs (`make equiv`): the RTL
 against the synthesized netlist, guided by the stages that synthesis writes,
 then the synthesized netlist against the routed one, register by register
-(`make equiv-layout`). The flo_im_disp layout of the current RTL, with the
-one-hot grant choice and the registered resynchronization, took 3.6 minutes
-with its two proof jobs and 1.9 GB at most, on four threads with the machine
-otherwise idle.
-
-On the RTL of 1052be4, with two layouts and the full-size synthesis sharing
-eight cores, flo_cm took 36 minutes with its proof and 4.0 GB at most,
-flo_im_buf 21 minutes with its two proof jobs and 3.3 GB, flo_om 18
-minutes and 3.5 GB, flo_ingress 8.3 minutes and 1.3 GB, and flo_stats 7.6
-minutes and 1.4 GB. An earlier flo_cm
-run that was killed for memory in detailed routing ran beside a full-size
-simulation.
-
-The clock trees of the units with many RAM macros reach their registers far
-later than the 180 ps of the SDC. Measured after the clock tree step of
-`make pnr` with the ports on that fixed latency, the hold slack came from the
-ports being launched several hundred picoseconds before the registers'
-clock, not from short paths:
-
-| Unit | Latency WC (ps) | Latency BC (ps) | Hold WC / BC, port clock 180 ps | Hold WC / BC, port clock on the unit's tree |
-|---|---|---|---|---|
-| flo_om | 392 to 712 | 230 to 421 | -439.4 / -176.8 | not measured |
-| flo_im_buf | 453 to 836 | 281 to 518 | -577.1 / -282.3 | -20.2 / 7.9 |
-
-Both sets of hold figures are of the same placed design with its tree and
-the hold buffers that repair had inserted against the fixed latency
-(placement parasitics). With the ports on its own tree, flo_om had 837 hold
-endpoints left for repair after global routing (3,834 buffers), where the
-fixed latency had left 12,214 after the tree and hold repair stopped at its
-cap of 28,320 buffers. One latency for both corners cannot serve, because the
-slow corner's tree is about 1.7 times the fast one's.
-
-flo_im_buf had stopped in global routing with tracks short on about 200
-edges, with 2 um halos round its 24 RAMs, 45% utilization and a placement
-density of 0.60. Each RAM brings all 523 pins out on M4 along one edge. With
-10 um halos, 35% utilization and a density of 0.50 (`syn/config.mk`) global
-routing ended 355 tracks over the adjusted capacity on 347 edges, all with
-free tracks, and the layout passed in 11 minutes, with 2.8 GB at most in
-detailed routing. The
-second design repair pass left 6 slew violations at the estimate of global
-routing, none after detailed routing, where the worst slew was 44.2 ps inside
-the limit. Its routed netlist is equal to its synthesized netlist register by
-register (10 s, 0.8 GB), and the synthesized netlist to the RTL (110 s,
-3.2 GB on four threads). The earlier routed netlists of flo_im_disp and
-flo_im_buf had no answer against the RTL in one job with the RTL's undefined
-values free.
+(`make equiv-layout`).
 
 ## Known issues
 
@@ -492,16 +425,18 @@ reordering of cells or a hang.
 | Other legal upstream schedulers can fall below 0.99 at C(2,2,2) | The `uniform.c222` figures (worst 0.9906 of four seeds) are of the reference model's scheduler. Under the same availability contract and the same windows (10,000 cycles of warm-up, 20,000 measured, each window steady), a scheduler that starts the oldest allowed cell first, class 0 first, delivered 0.9950, 0.9888, 0.9882 and 0.9865 of offered load on four seeds. Another scheduler with strict class order and destinations in round robin gave 0.9918 to 0.9931 in its steady windows. The requirement's 0.99 is at the default size. |
 | The dispatcher's class-0 bound is proved for a pinned queue only | The interface specification bounds a class-0 queue's wait at (k + 1)(`URGENT_SLOTS` + 4) + k eligible slots, k being the other class-0 queues of its input with cells. `im_disp_pinned` proves it to 32 cycles at C(2,2,2). For any queue (`im_disp_free`) the solver proved steps 0 to 30 and was undecided in step 31, the first in which the bound can be broken, at a 1,800 s limit, and `make formal` stops it at 600 s. Neither proof has the summed CM cap. Class-0 multicast keeps the two-cell correction, so a class-0 multicast cell beside bulk grants to its output modules on every link is bounded only by the urgent claim, about 136 cycles at the default `URGENT_SLOTS`, above the 96-cycle target, and no test covers that case (J15 of `doc/design_review.rst`). The unit line `im_disp.model` and the top-level class-0 lines pass. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
-| Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 679 cells against 1,127 without pause (`pause_parked.three`), and 298 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
-| Parked cells of a location can spread over every CM | The dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 39.8% and `pause_parked.multicast` 74.9% change, against 1%). One CM per location and the CM multicast pool part were withdrawn from the architecture after the two builds below. A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
+| Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 1,017 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
+| Parked cells of a location can spread over every CM | The dispatcher pins queues, not locations, so the parked cells of a location can spread over every CM (`pause_parked.three` 9.760% and `pause_parked.multicast` 42.713% change on the RTL of main, against 1%). One CM per location and the CM multicast pool part were withdrawn from the architecture after the two builds below. A build of the rule, with the pin table kept per location, a 9-cell multicast pool part per class in each CM bank (108 cells), the class-0 retry of S7 and the S8 fix, lost throughput at m = n: `uniform` 0.937, `uniform.c222` 0.885 and `uniform.c242` 0.943 against 0.991 and 0.998 before, `unbalanced.w0.c444` and `unbalanced.w25.c444` 0.909 and 0.912 against the 0.92 limit, and `fence` 0.945 of offered against 0.97. The slot monitor put the loss in the matching: a location's count holds the cells of every bank, so a location is free far less often than a queue, banks have fewer free candidates to fill the links their pinned queues leave, and stage B dropped 2.9% of link slots as offers of one location from two banks. Choosing one owner bank per location ahead of stage A cut the drops but left as many slots idle for want of a free candidate. Passing tests would have failed, so the rule was not merged. A second build on the current dispatcher, with the pin table per location, one owner bank per free location by round robin in stage A, a 9-cell multicast pool part per class, the reversals and resynchronization of the error containment, and a share-hold fix, brought `pause_parked.three` and `pause_parked.multicast` to 2.641% and 4.674%, but gave `uniform` 0.938, `uniform.c222` 0.945, `uniform.c242` 0.961, `unbalanced.w0.c444` 0.895 and `fence` 0.911 on the dispatcher before the spread rule. Lower-bank priority for shared offers (0.946 and 0.935 on `uniform` and `uniform.c222`), least choice first (0.952 and 0.904), a second free pick (0.951 and 0.904) and one augmenting step per idle link (0.942 and 0.945) did not close the gap. With every bank of an input module feeding one location, 8.7% of link slots idled while the banks that wanted them were granted other links, against 5.1% with queue pins. |
 | The fixed IM location cap and the 72-cell IM class share were withdrawn | A build with `IM_LOC_CAP` fixed at 7 and a 548-cell IM bank met `pause_in_turn` (0.000%), `pool_cap_pause` at lags 0, 2 and 4, `single_flow` at lags 0, 2 and 4, and lowered `pause_flows.c444` from 0.670% to 0.170% (by the count of the time), but `uniform.c222` fell from 0.991 to 0.968 (0.99 required), and a cap of 14 gave 0.973. With fewer cells per IM location the dispatcher has fewer candidates, and the matching loses slots (see the row above). At C(8,8,8) `pause_flows` (seed 150) gave 2.423% on that build against 1.172% with the park cap. A passing test would have failed, so the rule was not merged, and the park cap stays. A fixed cap of 6 with the 64-cell share met `im_cap_pause` (0.000%, 85.7% with the park cap) but ran `single_flow.lag4` at 0.635 of line rate, so it was taken back as well (E5 of `doc/design_review.rst`). |
 | The dispatcher does not act on the link backlog levels, so flows of several input modules can share a center module's link to one output module | Every center module reports its levels and every input module receives them, but the dispatcher places a free queue by its own input module's load and never moves a pinned queue, so `MOVE_COUNT` reads 0. Two input modules can then pin line-rate flows to two ports of one output module on the same center module, and the flows share that link for good: 0.500 of line rate each in `om_fan_in` at C(4,4,4), a class-1 flow with no cell delivered beside a class-0 flow in `om_fan_in.c222`, and the line-rate phase after the events of `ecc_double.c242` and `fence_first_cycle.c232`. A permutation at m = n meets this at most output modules (`permutation.shift` and `permutation.random` at C(4,4,4), slowest flows 0.0000 and 0.0491), while at C(4,8,4) every flow keeps 0.99. Two builds of placement by level and moves of pinned queues (the architecture's center-module choice from depth feedback) ran `om_fan_in`, `om_fan_in.c222` and `ecc_double.c242` at line rate, but left `permutation.shift` and `permutation.random` at C(4,4,4) at 0.8791 and 0.6178 of offered, because a moved queue lands on a link that another bank of its own input module uses (J8 of `doc/design_review.rst`), and together with the exact class-0 correction and the summed cap they lowered `uniform.c222` on seed 3 to 0.9873, below the 0.9894 worst of four seeds before, so they were taken back (the moves are in the history of main, commit 5cafb3a). |
 | A paused pair's location keeps its center module out of service for the pause | After a lost OM-to-CM return only the OM locations that the lost lane names are repaired, and a location of an unpaused port is cleared within 16 cycles of its last cell leaving the OM, but the repair of a paused pair's location waits for the pause to end, and the fence that then clears the input modules' counts keeps the module out of service meanwhile. Under uniform load at 0.95 the other flows lose about one eighth of their links for as long as the pause lasts (J6 of `doc/design_review.rst`, worked by hand, no test). |
 | A level lane stuck at zero reads as every level idle | The all-zero word is a valid codeword of the level lane, so a broken lane driver shows no error, and uncorrectable level lanes are not counted (J12 of `doc/design_review.rst`). Levels are not used by the dispatcher yet. |
 | `contain_mc.c222` fails on two further seeds | A sweep of the fence, lost-return and containment lines on seeds 1001 to 1003 (57 runs, not in the lists) failed `contain_mc.c222` on seeds 1001 and 1003: after the poisoned cells the class-1 flow from port 2 to port 0 ran at 0.0000 of line rate. It fails the same way on the RTL before the per-location repair, every cell was delivered once and in order, and the cause was not traced. |
+| Latency bins of waits of 2^32 cycles or more | The egress takes a cell's latency from 32-bit cycle counts, so a cell that waits 2^32 cycles (about 11.2 s at 384 MHz) or more is binned by its latency modulo 2^32, as the interface specification states. `latency_bins` checks waits of 65,565 to 65,646 cycles. |
+| A port fed across input modules can run short of a bulk class | In `dwrr_small_quantum.spread` at C(2,2,2), class 3 fed from one input of each input module, each beside a line-rate feed of class 1 or 2 that the port serves rarely, left the port without a class-3 cell in 896 of the 6,000 cycles of the window, so the byte shares followed the cells delivered (0.0219, 0.0657 and 0.9124 against quanta shares of 0.0156, 0.0469 and 0.9375). The egress serves the quanta when every class stays queued (`dwrr_small_quantum.shares`, within 1.12%). The cause in the dispatcher's placement was not traced. |
 | Single-bit errors on return lanes are corrected but not counted | The lanes of the return networks have no ECC report of their own. |
 | `flo_im_disp` misses 384 MHz at m = 16 | On the RTL of commit a2a8ecc the dispatcher misses by 350 ps at m = 16 (`make synth SYN_TOP=flo_im_disp SYN_PARAMS=CENTERS=16`, n = 8, r = 8, four classes), on a path from the slot phase register to a queue's hold register, where it missed by 174 ps on 1052be4 and by 159 ps with the exact class-0 correction alone. It meets the clock with 49 ps to spare at m = 8 and 13 ps at m = 12. The slot added at m = 16 with the CM class share and `CM_LOC_CAP` one cell larger is not built. |
-| Whole-design synthesis at C(8,8,8) not shown to meet 384 MHz on the RTL of 1052be4 | The last complete run of `make synth` at C(8,8,8) missed by 30 ps in the dispatcher, which alone now meets the clock with 16 ps to spare, with models built by a script of the team's own. With the timer's models, only C(2,2,2) has run (worst slack 4 ps). A run on 1.0 was stopped after 49 minutes, because the timer's model of flo_im_buf alone took over 38 minutes (about four hours estimated for the six units). Every unit meets the clock alone at default size, flo_cm and flo_om on earlier RTL. |
+| Whole-design synthesis at C(8,8,8) not run on the RTL of main | `make synth` at C(8,8,8) has not run on the RTL of main. Every unit meets the clock alone at default size (Synthesis), and the two levels meet it at C(2,2,2) and C(4,4,4) with two classes. The last complete run at C(8,8,8), with timing models built by a script of the team's own from the synthesis estimate on RTL older than 1052be4, missed by 30 ps in the dispatcher on a path that the dispatcher now registers, and a run with OpenROAD's models on 1052be4 was stopped after 49 minutes while the timer was still writing the model of flo_im_buf. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. The three declarations that it reported as hiding outer names before it was killed have been renamed. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
 | CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
