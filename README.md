@@ -89,7 +89,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit 78876e8 ran `.ci/run` on the eight cores of the development machine alone in about 10 minutes (607 s) and passed every target: lint, elab, coverage (95.0% of lines, 493 of 519, 93.3% of branches, 823 of 882, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 130 test lines, of which 121 passed and the nine listed known issues failed, excused then by their names alone. The runner now excuses a listed line only when every failed check names a gate of its row in `dv/tests/known_issues.txt`, no assertion fired, the model counted no error and the line ended by its own `FAIL` line within its time limit (`dv/tests/README.rst`, Known issues), and the nine listed `ci` lines fail that way. After that run only documents, the testbench's gate names and the runner changed. CI has not been timed on two cores since commit 439d111 (listed below). Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit e9d2dea ran `.ci/run` pinned to two cores of the development machine in 45.3 minutes (4,314 s of processor time) and passed every target: lint, elab, coverage (95.0% of lines, 499 of 525, 93.4% of branches, 833 of 892, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 136 test lines, of which 126 passed and the ten listed known issues failed at the gates their rows name. Meanwhile full-size acceptance runs used the other cores, and the full-size line of the run waited for one of them to end. The runner excuses a listed line only when every failed check names a gate of its row in `dv/tests/known_issues.txt`, no assertion fired, the model counted no error and the line ended by its own `FAIL` line within its time limit (`dv/tests/README.rst`, Known issues). After that run only documents changed. On eight cores `make ci` passed on commit 920c4ba in 15.5 minutes beside layouts and syntheses. Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
@@ -106,46 +106,45 @@ parentheses ran that line of its list.
 ### Acceptance at the default size, C(8,8,8) with four classes
 
 The RTL column gives the commit whose RTL each figure was measured on. The
-RTL of main is that of commit a2a8ecc, and commit 1052be4 is the former
-release candidate. Rows of older RTL have not been run
-again for lack of machine time (listed below).
+RTL of main is that of commit 920c4ba, and commit 1052be4 is the former
+release candidate. Rows of older RTL have not been run again for lack of
+machine time (listed below).
 
 | Use case and test | Result | Target | RTL | Measured by |
 |---|---|---|---|---|
-| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 1052be4 | `make test` (`zero_load_latency.c888`) |
-| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 57 cycles over 638,225 class-0 cells (1,457 s, 13.0 GB) | at most 96 | 24cf8a1 (f) | `make test-long` (`class0_latency`) |
-| 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471%, 0.368% and 0.314% worst change of rate on seeds 150, 250 and 350 (count change 1.470%, 1.099% and 1.020%), no loss or reordering (c) | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
+| 1. zero-load class-0 latency, header in to header out | 24 to 25 cycles over 58 cells | at most 32 | 920c4ba | `make test` (`zero_load_latency.c888`) |
+| 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 57 cycles over 638,222 class-0 cells (2,205 s, 13.4 GB) | at most 96 | 920c4ba | `make test-long` (`class0_latency`) |
+| 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471% worst change of rate on seed 150 (count change 1.470%, 870 s, 13.4 GB), and 0.368% and 0.314% on seeds 250 and 350 on bed3cc3 (count change 1.099% and 1.020%), no loss or reordering (c) | below 1% | 920c4ba, seeds 250 and 350 bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows.hard`) |
 | 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | before the registered CM caps (b) | `make test-long` (`uniform.long`) |
-| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 1052be4 | `make test-long` (`hot_spot.c888`) |
+| 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 920c4ba | `make test-long` (`hot_spot.c888`) |
 | 3. permutation, every input one flow at 0.95 to its own output, a shift by one output module, four classes | throughput 0.8512, slowest flow 0.0000 (port 15 to port 15, class 3), steady window, listed below | every flow 0.99 | a2a8ecc | `make test-long` (`permutation.shift.c888`) |
-| 2. a line-rate flow beside one paused location fed from every input of its input module, granted on every center module in one slot | 0.850% change of rate, summed pool of the location within `CM_LOC_CAP` in every cycle | below 1% | a2a8ecc | `make test-long` (`pause_parked.together.c888`) |
-| 2. the same row case with the eight queues of the paused location pinned on eight center modules and granted in one slot, a line-rate flow of the same input module, output module and class beside it | the flow at 1.0000 of line rate, the location's summed pool at most 9 cells against `CM_LOC_CAP` 9, eight queues entering in one slot | flow 0.99, cap never passed | a2a8ecc | `make test-long` (`summed_cap_row.c888`) |
+| 2. a line-rate flow beside one paused location fed from every input of its input module, granted on every center module in one slot | 0.850% change of rate, summed pool of the location within `CM_LOC_CAP` in every cycle | below 1% | 920c4ba | `make test-long` (`pause_parked.together.c888`) |
+| 2. the same row case with the eight queues of the paused location pinned on eight center modules and granted in one slot, a line-rate flow of the same input module, output module and class beside it | the flow at 1.0000 of line rate, the location's summed pool at most 9 cells against `CM_LOC_CAP` 9, eight queues entering in one slot | flow 0.99, cap never passed | 920c4ba | `make test-long` (`summed_cap_row.c888`) |
 | 3. unbalanced traffic, w = 1, every input one flow at line rate | 0.9505 of line rate, slowest flow 0.9462 (port 61), steady window | 0.92, flow 0.99 | bed3cc3 (d) | `make test-long` (`unbalanced.w100`), listed below |
 | 3. unbalanced traffic, w = 0, 0.25, 0.5 and 0.75 | not run at this size, listed below | 0.92 | | `make test-long` (`unbalanced.w0` to `unbalanced.w75`) |
-| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 1052be4 | `make test-long` (`multicast_member_pause`) |
+| 4. multicast to all 64 ports, one member paused | other classes of the paused port 0.9937 of offered, other members 0.9953, unicast 1.0001, every copy once and in order (109,504 copies) | 0.97 | 920c4ba | `make test-long` (`multicast_member_pause`) |
 | 5. fence at line rate, fenced over unfenced rate 1,000 to 2,000 cycles after the request | 0.8928 (0.8722 of line rate fenced, 0.9769 unfenced), drained in 120 cycles, no loss or reordering, but not a steady measurement: the unfenced run was still filling (e) | 7/8 | 1052be4 | `make test-long` (`fence_line_rate`), listed below |
-| 5. a line-rate flow through each fenced module in turn | 0.9929 of line rate, longest drain 21 cycles, no loss or reordering | | 1052be4 | `make test-long` (`fence_flow`) |
-| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | 1052be4 | `make test-long` (`reset_all_ports`) |
+| 5. a line-rate flow through each fenced module in turn | 0.9929 of line rate, longest drain 21 cycles, no loss or reordering | | 920c4ba | `make test-long` (`fence_flow`) |
+| reset under full traffic, a beat on every input in the first cycle after it | pass, two resets, every port accessed in the first cycle | | 920c4ba | `make test-long` (`reset_all_ports`) |
 
 The corner cases of the requirements at C(8,8,8):
 
 | Corner case and test | Result | RTL | Measured by |
 |---|---|---|---|
-| a pinned flow whose center module is fenced mid-flow, three rounds | pass: the fenced module held 6 to 8 cells of the flow at the request, drained in 21 to 27 cycles, the flow moved to another module and every cell arrived once and in order | 1052be4 | `make test-long` (`fence_pinned.c888`) |
-| a paused pair whose input location is at its cap | pass: 23 of 24 forced cells dropped as expected at the cap of 7, the flow of the same input and class at 1.0000 of offered, the held cells delivered in order after the pause | 1052be4 | `make test-long` (`pause_queue_cap.c888`) |
-| multicast to all 64 ports with one member paused | the row of use case 4 above | 1052be4 | `make test-long` (`multicast_member_pause`) |
-| reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 1052be4 | `make test-long` (`reset_full.c888`) |
+| a pinned flow whose center module is fenced mid-flow, three rounds | pass: the fenced module held 6 to 8 cells of the flow at the request, drained in 21 to 27 cycles, the flow moved to another module and every cell arrived once and in order | 920c4ba | `make test-long` (`fence_pinned.c888`) |
+| a paused pair whose input location is at its cap | pass: 23 of 24 forced cells dropped as expected at the cap of 7, the flow of the same input and class at 1.0000 of offered, the held cells delivered in order after the pause | 920c4ba | `make test-long` (`pause_queue_cap.c888`) |
+| multicast to all 64 ports with one member paused | the row of use case 4 above | 920c4ba | `make test-long` (`multicast_member_pause`) |
+| reset under full traffic, all 64 inputs sending, twice | pass: 2,172 and 2,207 cells inside at the resets, every register back at its reset value, first-cycle access on every port | 920c4ba | `make test-long` (`reset_full.c888`) |
 
-A double error in a cell's second beat passed at full size on 1052be4
+A double error in a cell's second beat passed at full size on 920c4ba
 (`ecc_double.c888`: 16 bit flips in data words 8 to 15 in the IM, CM and OM
 banks, every double-error count and poisoned drop as expected (7 of 7), then
 7 line-rate flows at 1.0000).
 `pool_cap_pause.long` and `reset_traffic.c888` have not run at full size. The C(2,2,2) lines of every corner case run in `make test` and
 pass (`dv/tests/README.rst`, Corner cases).
 
-(f) The RTL with the exact class-0 correction and the class-0 turn per bank, before the grant budget per location of commit a2a8ecc. (a) The RTL before the IM park cap, the summed CM cap and the registered CM
-caps of the dispatcher. (b) The RTL before the dispatcher's registered CM
+(b) The RTL before the dispatcher's registered CM
 caps, its spread rule and its class-0 retry, measured with the window of the
 time, before the steady-state method. (c) The gate is the change of each
 flow's delivery rate, the least-squares slope of its delivered count over
@@ -172,12 +171,13 @@ to 10,829, 0.384% of the cells offered where the steady-state method allows
 12.2 GiB at most.
 
 A C(8,8,8) run needs 11 to 16 GB in the simulator while it builds and 8 to
-10 GB while it runs at full load. Each `pause_flows` run above, two runs of
-22,000 cycles, took 28 to 32 minutes and 13.1 to 13.4 GiB at most on two
-cores beside other jobs. `fence_line_rate` on 1052be4, two runs of about 26,000
-and 22,000 cycles at full load, took 46.7 minutes. With the pause monitor
-bound, which sorts what each flow waited on, a `pause_flows` run took 94
-minutes (`dv/tests/README.rst`).
+10 GB while it runs at full load. On the RTL of 920c4ba, each run alone in
+the simulator beside small jobs, `class0_latency` took 36.8 minutes and 14.0 GB
+at most, `pause_flows` (two runs of 22,000 cycles) 14.5 minutes, and the
+shorter lines 2.4 to 5 minutes each, 13.1 to 13.5 GB. `fence_line_rate` on
+1052be4, two runs of about 26,000 and 22,000 cycles at full load, took 46.7
+minutes. With the pause monitor bound, which sorts what each flow waited on,
+a `pause_flows` run took 94 minutes (`dv/tests/README.rst`).
 
 ### Reduced sizes
 
@@ -235,14 +235,14 @@ A figure measured by `make test` is of the RTL of main (commit 920c4ba) unless i
 
 | Figure | Result | Target | Measured by |
 |---|---|---|---|
-| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.0% of lines (493 of 519), 93.3% of branches (823 of 882), 32 of 32 cover points, 443 s beside the other targets on eight cores, every checker bound | 90% | `make coverage` in a fresh clone |
-| formal proofs at C(2,2,2), two classes (egress four) | 16 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles, the class-0 bound of a pinned queue to 32; by k-induction the egress class-0 service within 11 cycles with no bulk cell dequeued while class 0 is eligible, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refills, at most D(Q(d)) cells of a class between rounds and no idle slot while every eligible class may go (`egress_round`, D(Q) the largest Q * 2^j up to max(Q, 119)), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 337 s beside the other targets on six cores before the fence and class-0 jobs were added | | `make formal` (`doc/formal.rst`) |
+| line and branch coverage of the RTL, C(2,2,2) and C(2,4,2) merged | 95.0% of lines (499 of 525), 93.4% of branches (833 of 892), 32 of 32 cover points, 618 s beside the other targets on two cores, every checker bound | 90% | `make coverage` in a fresh clone |
+| formal proofs at C(2,2,2), two classes (egress four) | 16 jobs pass, 4 of them (five properties) bounded at 10 to 16 cycles, the class-0 bound of a pinned queue to 32; by k-induction the egress class-0 service within 11 cycles with no bulk cell dequeued while class 0 is eligible, the bulk-class turn within 2 other cells, a waiting bulk class served within 1 + floor(119/Q) refills, at most D(Q(d)) cells of a class between rounds and no idle slot while every eligible class may go (`egress_round`, D(Q) the largest Q * 2^j up to max(Q, 119)), the dispatcher's credit and in-flight counts, which are zero after a resynchronization and exact again, and a fence that resynchronizes a center module only when no copy of the input module is on a link toward it, in it or on the return network (`fence`, 5 s alone, under the link and dispatcher latencies that `flo_fence_inv` checks in the tests); 2,718 s beside the other targets on two cores, `im_disp_free` stopped at its 600 s limit | | `make formal` (`doc/formal.rst`) |
 | dispatcher class-0 bound of the interface specification, one other class-0 queue in the bank, C(2,2,2), URGENT_SLOTS at 1 | pinned queue: pass to 32 cycles, 55 s; any queue: steps 0 to 30 proved, step 31 undecided at a 1,800 s limit, stopped at 600 s in `make formal` (known issue) | | `make formal` (`im_disp_pinned`, `im_disp_free`, `doc/formal.rst`) |
 | unbounded order and reuse of the cell stores, C(2,2,2), two classes | OM bank pass by 1-induction in four groups, 1,462 s; CM bank undecided: its counts, list and free-list groups pass (147, 400 and 373 s with bitwuzla alone), its address group stopped undecided at 30 and again at 25 minutes; IM bank undecided: the induction step of its first group at the 30-minute limit with about 6 GB, after a first attempt that did not fit in 2.5 GB | | `make formal-induct` (`doc/formal.rst`) |
 | fence and the dispatcher's credit counts in one slice, C(2,2,2), two classes | pass by 1-induction, 197 s: at every resynchronization the module is drained, and the location, pool, class-pool and load counts toward it are zero in the next cycle and exact again until the next lost return; resynchronization after a lost return reached in cycle 33 (130 s) | | `make formal-induct` (`fence_counts`, `fence_reach`) |
 | order from source to destination on `flo_top`, C(2,2,2), two classes, a watched pair of cells | out of reach (known issue): assertions hold through step 12 of the 63 cycles a cell's transit and two credit loops need, step 13 undecided at the 1,200 s limit, so the bound checks no cell that crosses the fabric; the twin `flo_order_inv` checks order per flow in every top-level test | 63 cycles | `make formal-deep` (`top_order`) |
 | dispatcher credits and one CM per queue without a bound, C(2,2,2), two classes, no fence | pass by 1-induction in six groups with the room of every grant in the matching pipeline as an invariant, 805 s | | `make formal-induct` (`doc/formal.rst`) |
-| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 420 s beside the other targets on eight cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
+| one-line RTL faults (mutants), 18 in control logic and 18 in data | 29 killed, 7 proved equivalent, none open, none waived, each row against the shortest line that kills it; 2,062 s beside the other targets on two cores | 30 rows, at most 2 waived | `make mutants` in a fresh clone |
 | pin, credit, return and fence messages | no error, 680,763 states, 217 s | | `make model` (`protocol.m`) |
 | repair of a lost return location by location, one center module, one OM port with two classes, up to three faults, drop notices and a paused location | no error, 1,356,460 states, 29 s, 65 MB | | `make model` (`repair.m`) |
 | dispatcher read-ahead pipeline as built, with the class-0 turn, the per-bank urgent count and the exact class-0 correction, cut down (doc/formal.rst) | the class-0 bound holds, 767,081 states, 186 s, 65 MB | | `make model` (`disp_pipeline.m`) |
@@ -439,7 +439,6 @@ reordering of cells or a hang.
 | Whole-design synthesis at C(8,8,8) not run on the RTL of main | `make synth` at C(8,8,8) has not run on the RTL of main. Every unit meets the clock alone at default size (Synthesis), and the two levels meet it at C(2,2,2) and C(4,4,4) with two classes. The last complete run at C(8,8,8), with timing models built by a script of the team's own from the synthesis estimate on RTL older than 1052be4, missed by 30 ps in the dispatcher on a path that the dispatcher now registers, and a run with OpenROAD's models on 1052be4 was stopped after 49 minutes while the timer was still writing the model of flo_im_buf. |
 | The top level is not placed and routed | Only the units are laid out, at C(4,4,4) (`tools/README.rst`). |
 | Verilator does not lint the full-size top level | `make lint` lints every unit alone at C(8,8,8) and the top level at C(4,4,4). Alone at full size, with two shared cores, `flo_stats` took 628 s and 1.4 GB (its ECC adder trees) before its ECC counting was restructured and 73 s of processor time and 1.0 GB after, `flo_im_disp` 271 s and 1.5 GB, `flo_cm` 74 s and the others under 45 s, all without a warning. The dispatcher fits since its queue and credit blocks drive their status and credit vectors one bank or center module at a time, where Verilator had walked the whole vectors once for every bit read. Verilator's `-Wall` lint of the full-size `flo_top` (`verilator --lint-only -Wall` with the top file list and no size parameters) ran out of the machine's memory twice: beside a full-size simulation it was killed at 15.0 GB after 186 s of processor time, and alone in the full-size slot, beside the two-core CI run, at 22.8 GB after 494 s and 14.5 minutes. The three declarations that it reported as hiding outer names before it was killed have been renamed. It does not fit the CI machine and is not in `make lint`. slang and synthesis's reader check the full-size top level. |
-| CI on two cores not shown inside 75 minutes | A fresh-clone `.ci/run` pinned to two cores took 67.9 minutes and 7,010 s of processor time on commit 439d111 and passed every target but mutants, whose own limit of 3,600 s counted its wait for job slots and cut 31 of 36 rows unrun. That limit was removed afterwards. The 36 rows take about 450 s of processor time, so two cores should need about 72 minutes, an estimate: the run was not repeated, and the CI list has grown since. On eight cores commit 8dd4cae passed in 23.6 minutes. |
 | Coverage runs at reduced sizes only | `make coverage` merges C(2,2,2) and C(2,4,2) with two classes. A C(4,4,4) build with two classes took 752 s with two jobs and was left out of CI (`dv/tests/README.rst`). |
 | Formal jobs still bounded, order out of reach, and the dispatcher's class-0 bound undecided for a free queue | In `make formal` the dispatcher credit and one-CM check as a whole runs 10 cycles (two of them in reset), the CM bank order check 12, the IM bank check 15 and the OM bank check 16. `make formal-induct` proves the OM bank, the dispatcher's credits and one CM per queue (without fence, repair and resynchronization, which its credit and queue units cover alone) and the fence with the credit counts without a bound, and its passing jobs take about 43 minutes, so it stays outside CI. The CM and IM banks stay bounded: in the CM bank's induction three of four groups pass but the group of address invariants was stopped undecided at 30 and again at 25 minutes, and the IM bank's first group was undecided at 30 minutes with about 6 GB, so their shadow invariants are checked beyond the bound only by their twins in the top-level tests. The fence proof assumes the latencies from a center module's enable to the last charge (8 cycles) and to the last link cell (15 cycles), which `flo_fence_inv` checks in the tests but no proof derives, and it leaves out drop notices and the repair of the CM to OM counts, which the repair model (`repair.m`) and the CM scheduler's proof cover. Order from source to destination is argued from the order of each stage and checked on `flo_top` only to 13 cycles, which no cell crosses (`make formal-deep`, a known issue). The dispatcher's class-0 bound is proved for a pinned queue to 32 cycles and is undecided for any queue (`im_disp_free`, a known issue, see above), and its twin `flo_im_disp_wait` is checked only in the lines with `+disp_bound` (`class0_latency.short`, `class0_free_queue`, `hot_spot`). The wait of a bulk class at the egress is proved by k-induction in refill rounds and cells per round (`egress_round`). |
 | Multicast of a paused class | stalls for every member while the pause lasts, as the interface specification states. Only the other classes keep their rate (`multicast_pause`). |
