@@ -89,7 +89,7 @@ targets:
 
 `make ci` runs its targets side by side, as described under CI run time in `dv/tests/README.rst`, and ends with one result line for each target.
 
-A fresh clone of commit e9d2dea ran `.ci/run` pinned to two cores of the development machine in 45.3 minutes (4,314 s of processor time) and passed every target: lint, elab, coverage (95.0% of lines, 499 of 525, 93.4% of branches, 833 of 892, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 136 test lines, of which 126 passed and the ten listed known issues failed at the gates their rows name. Meanwhile full-size acceptance runs used the other cores, and the full-size line of the run waited for one of them to end. The runner excuses a listed line only when every failed check names a gate of its row in `dv/tests/known_issues.txt`, no assertion fired, the model counted no error and the line ended by its own `FAIL` line within its time limit (`dv/tests/README.rst`, Known issues). After that run only documents changed. On eight cores `make ci` passed on commit 920c4ba in 15.5 minutes beside layouts and syntheses. Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
+A fresh clone of commit e9d2dea ran `.ci/run` pinned to two cores of the development machine in 45.3 minutes (4,314 s of processor time) and passed every target: lint, elab, coverage (95.0% of lines, 499 of 525, 93.4% of branches, 833 of 892, 32 of 32 cover points), formal (16 jobs pass, and `im_disp_free` stops undecided as listed), mutants (36 of 36 rows) and 136 test lines, of which 126 passed and the ten listed known issues failed at the gates their rows name. Meanwhile full-size acceptance runs used the other cores, and the full-size line of the run waited for one of them to end. The runner excuses a listed line only when every failed check names a gate of its row in `dv/tests/known_issues.txt`, no assertion fired, the model counted no error and the line ended by its own `FAIL` line within its time limit (`dv/tests/README.rst`, Known issues). After that run only documents and the known-issue row of a line outside the `ci` list changed. On eight cores `make ci` passed on commit 920c4ba in 15.5 minutes beside layouts and syntheses. Aims: 30 minutes on eight cores and 75 on two, with a hard limit of two hours.
 
 Outside CI: `make test-long` (full-size acceptance runs, each C(8,8,8) run
 alone), `make formal-induct` (k-induction of the cell stores, the dispatcher and the fence with the credit counts, `doc/formal.rst`), `make formal-deep` (order from source to destination on the whole fabric, listed in `dv/formal/known_issues.txt`),
@@ -116,7 +116,7 @@ machine time (listed below).
 | 1. class-0 latency, classes 1 to 3 at full load, class 0 at 0.2, 100,000 cycles | at most 57 cycles over 638,222 class-0 cells (2,205 s, 13.4 GB) | at most 96 | 920c4ba | `make test-long` (`class0_latency`) |
 | 2. eight pairs paused for 20,000 cycles, every other flow's change of delivery rate, random pairs | 0.471% worst change of rate on seed 150 (count change 1.470%, 870 s, 13.4 GB), and 0.368% and 0.314% on seeds 250 and 350 on bed3cc3 (count change 1.099% and 1.020%), no loss or reordering (c) | below 1% | 920c4ba, seeds 250 and 350 bed3cc3 (d) | `make test-long` (`pause_flows`, `pause_flows.s250`, `pause_flows.s350`) |
 | 2. the same, hard placement (eight class-3 pairs on one output module fed by one input module) | 0.100% worst flow change, no loss or reordering | below 1% | bed3cc3 (d) | `make test-long` (`pause_flows.hard`) |
-| 3. uniform load 0.95, all classes, 50,000 cycles | 1.0001 of offered, 0.22% of it still owed at the window's end, order kept | 0.99 | before the registered CM caps (b) | `make test-long` (`uniform.long`) |
+| 3. uniform load 0.95, all classes, 50,000 cycles after 10,000 of warm-up | 1.0000 of offered (1,520,104 of 1,520,120 cells), 0.11% of it still owed at the window's end, steady window, order kept (1,151 s, 13.2 GB) | 0.99 | 920c4ba | `make test-long` (`uniform.long`) |
 | 3. hot spot, seven inputs of one IM at 1/7 of line rate to one port, the eighth at line rate to another port of the same OM | 1.0000 and 1.0000 of line rate, steady window | 0.99 | 920c4ba | `make test-long` (`hot_spot.c888`) |
 | 3. permutation, every input one flow at 0.95 to its own output, a shift by one output module, four classes | throughput 0.8512, slowest flow 0.0000 (port 15 to port 15, class 3), steady window, listed below | every flow 0.99 | a2a8ecc | `make test-long` (`permutation.shift.c888`) |
 | 2. a line-rate flow beside one paused location fed from every input of its input module, granted on every center module in one slot | 0.850% change of rate, summed pool of the location within `CM_LOC_CAP` in every cycle | below 1% | 920c4ba | `make test-long` (`pause_parked.together.c888`) |
@@ -144,9 +144,7 @@ banks, every double-error count and poisoned drop as expected (7 of 7), then
 `pool_cap_pause.long` and `reset_traffic.c888` have not run at full size. The C(2,2,2) lines of every corner case run in `make test` and
 pass (`dv/tests/README.rst`, Corner cases).
 
-(b) The RTL before the dispatcher's registered CM
-caps, its spread rule and its class-0 retry, measured with the window of the
-time, before the steady-state method. (c) The gate is the change of each
+(c) The gate is the change of each
 flow's delivery rate, the least-squares slope of its delivered count over
 the window sampled every 250 cycles, as the interface specification states
 (Pause isolation). The change of the plain count over the window is printed
@@ -419,7 +417,7 @@ reordering of cells or a hang.
 
 | Issue | Reason or figure |
 |---|---|
-| Most C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (a2a8ecc), `zero_load_latency.c888`, `pause_parked.together.c888` and `summed_cap_row.c888` passed at full size and `permutation.shift.c888` failed as listed. `class0_latency` passed on 24cf8a1, before the grant budget per location. On 1052be4, `zero_load_latency.c8164`, `multicast_member_pause`, `fence_flow`, `reset_all_ports`, `hot_spot.c888`, `ecc_double.c888`, the three corner-case lines, `regs.c888` and `uniform.c888` passed at full size, and `fence_line_rate` ran without a steady window. `pause_flows` on three seeds, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3 and `uniform.long` before the registered CM caps. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run at full load takes about 15 ms of wall time per cycle and up to 14 GB, one run at a time, so `class0_latency` takes about 25 minutes. |
+| Several C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (920c4ba), `class0_latency`, `zero_load_latency.c888`, `pause_flows` (seed 150), `uniform.long`, `multicast_member_pause`, `hot_spot.c888`, `fence_flow`, `reset_all_ports`, `ecc_double.c888`, the four corner-case lines, `summed_cap_row.c888` and `pause_parked.together.c888` passed at full size. `permutation.shift.c888` failed as listed on a2a8ecc. `pause_flows` on seeds 250 and 350, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, and `fence_line_rate` on 1052be4 without a steady window. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run takes 13 to 15 GB and runs alone, about 22 ms of wall time per cycle at full load. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), and on the worst of four seeds on a2a8ecc at 0.9533 at C(4,4,4), 0.9560 at C(4,5,4) and 0.9773 at C(4,8,4), each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | Other legal upstream schedulers can fall below 0.99 at C(2,2,2) | The `uniform.c222` figures (worst 0.9906 of four seeds) are of the reference model's scheduler. Under the same availability contract and the same windows (10,000 cycles of warm-up, 20,000 measured, each window steady), a scheduler that starts the oldest allowed cell first, class 0 first, delivered 0.9950, 0.9888, 0.9882 and 0.9865 of offered load on four seeds. Another scheduler with strict class order and destinations in round robin gave 0.9918 to 0.9931 in its steady windows. The requirement's 0.99 is at the default size. |
