@@ -417,7 +417,7 @@ reordering of cells or a hang.
 
 | Issue | Reason or figure |
 |---|---|
-| Several C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (920c4ba), `class0_latency`, `zero_load_latency.c888`, `pause_flows` (seed 150), `uniform.long`, `multicast_member_pause`, `hot_spot.c888`, `fence_flow`, `reset_all_ports`, `ecc_double.c888`, the four corner-case lines, `summed_cap_row.c888` and `pause_parked.together.c888` passed at full size. `permutation.shift.c888` failed as listed on a2a8ecc. `pause_flows` on seeds 250 and 350, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, and `fence_line_rate` on 1052be4 without a steady window. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run takes 13 to 15 GB and runs alone, about 22 ms of wall time per cycle at full load. |
+| Several C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (920c4ba), `class0_latency`, `zero_load_latency.c888`, `pause_flows` (seed 150), `uniform.long`, `multicast_member_pause`, `hot_spot.c888`, `fence_flow`, `reset_all_ports`, `ecc_double.c888`, the four corner-case lines, `summed_cap_row.c888` and `pause_parked.together.c888` passed at full size. `permutation.shift.c888` failed as listed on a2a8ecc. `pause_flows` on seeds 250 and 350, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, and `fence_line_rate` on 1052be4 without a steady window. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run takes 13 to 15 GB and runs alone, about 20 ms of wall time per cycle at full load. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), and on the worst of four seeds on a2a8ecc at 0.9533 at C(4,4,4), 0.9560 at C(4,5,4) and 0.9773 at C(4,8,4), each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
 | Other legal upstream schedulers can fall below 0.99 at C(2,2,2) | The `uniform.c222` figures (worst 0.9906 of four seeds) are of the reference model's scheduler. Under the same availability contract and the same windows (10,000 cycles of warm-up, 20,000 measured, each window steady), a scheduler that starts the oldest allowed cell first, class 0 first, delivered 0.9950, 0.9888, 0.9882 and 0.9865 of offered load on four seeds. Another scheduler with strict class order and destinations in round robin gave 0.9918 to 0.9931 in its steady windows. The requirement's 0.99 is at the default size. |
