@@ -184,9 +184,10 @@ because a round needs class 0 to be idle. They count rounds and cells, not
 cycles. Over R rounds at most ``(R + 1) * D(Q(d))`` cells of every other bulk
 class d therefore go first. A class whose quantum is at least ``MAX_PAYLOAD``
 takes part in one refill, so at most ``2 * D(Q(d))`` cells of each other bulk
-class d precede it. A quantum of zero never raises the deficit, and its class
-gets a slot only when no eligible class has a nonzero quantum, so beside a
-class with a quantum it can wait without bound.
+class d precede it. A quantum of zero never raises the deficit, so once the
+deficit of its class is 0 or less, the class gets a slot only when no eligible
+class has a positive deficit or a nonzero quantum, and beside a class with a
+quantum it can wait without bound.
 
 In the dispatcher, a class-0 unicast queue is eligible in a slot when stage a
 finds it with a cell and credit for one cell (``cred1``) at a center module

@@ -628,9 +628,10 @@ Offset      Name                   Access  Reset         Description
 0x0140      ``OM_LOC_CAP``         RW      6             pool cells a location of an OM crosspoint bank may hold
 0x0150+4p   ``OM_CLASS_CAP[p]``    RW      6
 0x0180+4p   ``QUANTUM[p]``         RW      256           DWRR quantum in bytes, p of 1 or more. A
-                                                         class with quantum 0 is served, its deficit
-                                                         unchanged, only when no eligible class of 1
-                                                         or more has a nonzero quantum
+                                                         class with quantum 0 and a deficit of 0 or
+                                                         less is served, its deficit unchanged, only
+                                                         when no eligible class of 1 or more has a
+                                                         positive deficit or a nonzero quantum
 0x0200      ``FENCE_REQ``          RW      0             one bit per center module
 0x0204      ``FENCE_STATUS``       RO      0             center module fenced
 0x0208      ``DRAINING``           RO      0             center module requested and not yet fenced
