@@ -420,7 +420,7 @@ reordering of cells or a hang.
 | Several C(8,8,8) acceptance lines have not run on the RTL of main | On the RTL of main (920c4ba), `class0_latency`, `zero_load_latency.c888`, `pause_flows` (seed 150), `uniform.long`, `multicast_member_pause`, `hot_spot.c888`, `fence_flow`, `reset_all_ports`, `ecc_double.c888`, the four corner-case lines, `summed_cap_row.c888` and `pause_parked.together.c888` passed at full size. `permutation.shift.c888` failed as listed on a2a8ecc. `pause_flows` on seeds 250 and 350, `pause_flows.hard` and `unbalanced.w100` ran on commit bed3cc3, and `fence_line_rate` on 1052be4 without a steady window. `permutation.random.c888`, the unbalanced sweep at w = 0 to 0.75, the second and third seeds of every throughput line and the full-size lines of pause isolation, backpressure, DWRR shares, header errors, reset with traffic and the IM location at its pool cap have not run at full size. A C(8,8,8) run takes 13 to 15 GB and runs alone, about 20 ms of wall time per cycle at full load. |
 | The rate after a fence at C(8,8,8) is not a steady measurement | After 20,000 cycles of warm-up the fenced run delivered 0.8928 of the unfenced rate 1,000 to 2,000 cycles after the request (7/8 required), but the unfenced run was still filling (0.384% of the offered cells over its window, 0.2% allowed), so `fence_line_rate` fails as not a measurement. At C(2,2,2) and C(4,4,4) the ratio is 0.5136 to 0.5345 and 0.7652 to 0.7770 over four seeds each, above their limits of 0.5 and 0.75, one C(4,4,4) seed needing 40,000 cycles of warm-up. |
 | Flows at w = 1 miss line rate | At w = 1 the slowest flow ran at 0.9462 of line rate at C(8,8,8) (bed3cc3, seed 114), and on the worst of four seeds on a2a8ecc at 0.9533 at C(4,4,4), 0.9560 at C(4,5,4) and 0.9773 at C(4,8,4), each over a steady window, against 0.99. Throughput passes its 0.92 at every size. The slot monitor puts the loss in drained class queues placed on links of other banks (S16 of `doc/design_review.rst`). Offering a free queue the links of its own bank first put every flow at line rate at C(4,4,4), C(4,5,4) and C(4,8,4), but slowed the flow of `pause_in_turn` from 0.500 to 0.274 of line rate with the pause, and without the own-bank preference `pause_parked.together` changed by 14.2%. It was taken back, the second build of such a rule to be taken back. |
-| Uniform load 0.95 at C(2,2,2) misses 0.99 on some seeds | At C(2,2,2) with two classes, load 0.95 is delivered at 0.99 or more of offered load on most seeds but not on all, with the reference model's upstream scheduler and with an oldest-first one alike, so this README's 0.99 for that size is missed. With the reference model's scheduler `uniform.c222` gave 0.9874 to 0.9999 on 20 seeds, below 0.99 on seeds 4, 5 and 11 (0.9889, 0.9891 and 0.9874; Reduced sizes above). Under the Test conditions of the interface specification, with Bernoulli arrivals drawn once per cell time (every other cycle) with probability 0.95 as the reference model draws them, destinations and both classes uniform, and 10,000 cycles of warm-up and 20,000 measured, every window steady, twelve seeds of a probe outside the test lists gave 0.9820 to 0.9955 with the reference model's scheduler, two below 0.99 (0.9888 and 0.9820), and 0.9880 to 0.9957 with a scheduler that starts the oldest allowed cell first, class 0 first, three below 0.99 (0.9880, 0.9896 and 0.9898). The testbench has no oldest-first scheduler. The requirement's 0.99 remains a target of the default size, where `uniform.long` gives 1.0000 on its one seed run. |
+| Uniform load 0.95 at C(2,2,2) misses 0.99 on some seeds | At C(2,2,2) with two classes, load 0.95 is delivered at 0.99 or more of offered load on most seeds but not on all, with the reference model's upstream scheduler and with an oldest-first one alike, so this README's 0.99 for that size is missed. With the reference model's scheduler `uniform.c222` is below 0.99 on 3 of 20 seeds (the uniform C(2,2,2) row of Reduced sizes above gives the figures). Under the Test conditions of the interface specification, with Bernoulli arrivals drawn once per cell time (every other cycle) with probability 0.95 as the reference model draws them, destinations and both classes uniform, and 10,000 cycles of warm-up and 20,000 measured, every window steady, twelve seeds of a probe outside the test lists gave 0.9820 to 0.9955 with the reference model's scheduler, two below 0.99 (0.9888 and 0.9820), and 0.9880 to 0.9957 with a scheduler that starts the oldest allowed cell first, class 0 first, three below 0.99 (0.9880, 0.9896 and 0.9898). The testbench has no oldest-first scheduler. The requirement's 0.99 remains a target of the default size, where `uniform.long` gives 1.0000 on its one seed run. |
 | The dispatcher's class-0 bound is proved for a pinned queue only | The interface specification bounds a class-0 queue's wait at (k + 1)(`URGENT_SLOTS` + 4) + k eligible slots, k being the other class-0 queues of its input with cells. `im_disp_pinned` proves it to 32 cycles at C(2,2,2). For any queue (`im_disp_free`) the solver proved steps 0 to 30 and was undecided in step 31, the first in which the bound can be broken, at a 1,800 s limit, and `make formal` stops it at 600 s. Neither proof has the summed CM cap. Class-0 multicast keeps the two-cell correction, so a class-0 multicast cell beside bulk grants to its output modules on every link is bounded only by the urgent claim, about 136 cycles at the default `URGENT_SLOTS`, above the 96-cycle target, and no test covers that case (J15 of `doc/design_review.rst`). The unit line `im_disp.model` and the top-level class-0 lines pass. |
 | A kept class-0 request can wait one slot behind a bulk cell of its bank | In the second pass a kept class-0 request sits beside the pinned bulk requests of its bank, so when the wave reaches the bulk request's link first the bulk cell takes the bank for that slot (F2 of `doc/design_review.rst`). `class0_free_queue` stays at 33 cycles against 96. |
 | Paused pairs fed in bursts can still close a class share | IM locations that released no cell for 16 to 32 cycles are held to 6 pool cells, and `CM_LOC_CAP` applies to a CM location summed over the center modules. That brings `pause_flows.hard` to 0.100% at C(8,8,8) and 0.056% at C(4,4,4), and `pool_cap_pause` to 1.005 of offered. The design review of the rule found two serious cases it does not meet (S13 and S14 of `doc/design_review.rst`). Bursts at line rate into pairs as they are paused still fill a class share of an IM bank, and a flow beside them fell to 0.280 of offered in the review's run, while `pause_in_turn` at C(4,4,4) with bursts sharing the input with the flow changed nothing. `im_cap_pause` at C(4,4,4) fills nine locations of one input and class, eight unicast and one multicast, with a line-rate burst each before they park, and they hold all 64 pool cells of the share, so a line-rate flow of that input and class changed by 85.7%. Parked cells spread over every CM slow a flow to a port of the same OM: with three pairs parked from every input of one IM it delivered 1,017 cells against 1,127 without pause (`pause_parked.three`), and 680 against 1,187 with a multicast location parked as well (`pause_parked.multicast`). The rule lowered `unbalanced.w100.c444` from 0.976 to 0.960 in 2,000 cycles, and summing `CM_LOC_CAP` lowered `uniform` from 0.985 to 0.983. |
